@@ -1,0 +1,54 @@
+// =============================================================================
+// sch_cand_if.sv : one mode candidate from an evaluator to the decision
+// =============================================================================
+
+interface sch_cand_if
+  import sch_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  // One transfer per block and candidate, in block order. A candidate that
+  // the block cannot use still transfers, with offered low.
+  logic                  valid;
+  logic                  ready;
+  sch_tag_t              tag;
+  logic                  offered;
+  logic      [DistW-1:0] distortion;
+  logic      [CostW-1:0] cost;
+  sch_code_t             code;
+  sch_blk_t              recon;
+
+  modport src(
+      output valid,
+      output tag,
+      output offered,
+      output distortion,
+      output cost,
+      output code,
+      output recon,
+      input ready
+  );
+  modport dst(
+      input valid,
+      input tag,
+      input offered,
+      input distortion,
+      input cost,
+      input code,
+      input recon,
+      output ready
+  );
+  modport mon(
+      input valid,
+      input tag,
+      input offered,
+      input distortion,
+      input cost,
+      input code,
+      input recon,
+      input ready
+  );
+
+endinterface
