@@ -14,6 +14,7 @@ interface sch_cand_if
   logic                  valid;
   logic                  ready;
   sch_tag_t              tag;
+  logic      [  QpW-1:0] qp;
   logic                  offered;
   logic      [DistW-1:0] distortion;
   logic      [CostW-1:0] cost;
@@ -23,6 +24,7 @@ interface sch_cand_if
   modport src(
       output valid,
       output tag,
+      output qp,
       output offered,
       output distortion,
       output cost,
@@ -33,6 +35,7 @@ interface sch_cand_if
   modport dst(
       input valid,
       input tag,
+      input qp,
       input offered,
       input distortion,
       input cost,
@@ -43,6 +46,7 @@ interface sch_cand_if
   modport mon(
       input valid,
       input tag,
+      input qp,
       input offered,
       input distortion,
       input cost,
