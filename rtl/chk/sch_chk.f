@@ -1,0 +1,3 @@
+rtl/chk/sch_hs_chk.sv
+rtl/chk/sch_ram_sp_chk.sv
+rtl/chk/sch_fifo_chk.sv

@@ -1,0 +1,2 @@
+rtl/sch_ram_sp.sv
+rtl/sch_fifo.sv
