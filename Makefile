@@ -1,0 +1,129 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of the design
+# =============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+include tools/tools.mk
+
+BUILD     ?= build
+PYTHON    ?= python3
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+# =============================================================================
+# Sources
+# =============================================================================
+
+DESIGN_LIST  := rtl/sch.f
+LIBRARY_LIST := rtl/sch_lib.f
+CHECKER_LIST := rtl/chk/sch_chk.f
+MODEL_LIST   := dv/models/models.f
+WAIVERS      := lint/waivers.vlt
+
+MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
+
+list_files = $(shell sed -e 's/\#.*//' -e 's://.*::' $(1) 2>/dev/null)
+
+# =============================================================================
+# Tops and builds
+# =============================================================================
+
+PARAMETERS_default := SCH_HAS_10BIT=1 SCH_HAS_BP=1
+PARAMETERS_no10    := SCH_HAS_10BIT=0 SCH_HAS_BP=1
+PARAMETERS_nobp    := SCH_HAS_10BIT=1 SCH_HAS_BP=0
+PARAMETERS_alone   :=
+
+# Until the top exists, each library module is checked alone with its own
+# default parameters.
+ifneq ($(wildcard rtl/sch_top.sv),)
+TOPS      ?= sch_top
+TOP_LIST  ?= $(DESIGN_LIST)
+BUILDS    ?= default no10 nobp
+else
+TOPS      ?= $(basename $(notdir $(call list_files,$(LIBRARY_LIST))))
+TOP_LIST  ?= $(LIBRARY_LIST)
+BUILDS    ?= alone
+endif
+
+CONFIGS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
+
+top_of        = $(word 1,$(subst ., ,$(1)))
+parameters_of = $(PARAMETERS_$(word 2,$(subst ., ,$(1))))
+
+.PHONY: all lint elab test clean versions check-configs
+
+all: lint test elab
+
+check-configs:
+	@test -n "$(strip $(CONFIGS))" || { echo "no top to check in $(TOP_LIST)"; exit 1; }
+	@for list in $(TOP_LIST) $(CHECKER_LIST) $(MODEL_LIST) $(WAIVERS); do \
+	  test -f $$list || { echo "missing $$list"; exit 1; }; done
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+lint: $(addprefix lint-,$(CONFIGS))
+
+lint-%: check-configs
+	@echo "lint $(call top_of,$*) $(call parameters_of,$*)"
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) \
+	  -f $(TOP_LIST) -f $(CHECKER_LIST) -f $(MODEL_LIST) \
+	  --top $(call top_of,$*) $(addprefix -G,$(call parameters_of,$*))
+	$(SLANG) -q -Werror \
+	  -f $(TOP_LIST) -f $(CHECKER_LIST) -f $(MODEL_LIST) \
+	  --top $(call top_of,$*) $(addprefix -G ,$(call parameters_of,$*))
+
+# =============================================================================
+# Elaboration
+# =============================================================================
+
+elab: $(addprefix elab-,$(CONFIGS))
+
+elab-%: check-configs
+	@echo "elab $(call top_of,$*) $(call parameters_of,$*)"
+	$(call elab_cmd,$(TOP_LIST),$(call top_of,$*),$(call parameters_of,$*),$(MACROS),$(call list_files,$(MODEL_LIST)))
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+# Every test prints a line starting with PASS when it succeeds. Unit test
+# fragments add to UNIT_TESTS, the top-level one to TOP_TESTS, and each
+# defines TEST_<name>, the command of its test.
+UNIT_TESTS :=
+TOP_TESTS  ?=
+
+include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
+
+TEST_TIMEOUT ?= 900
+TEST_JOBS    ?= $(shell nproc)
+
+# $(call verilator_cmd,FILE_LIST,TOP,SEED,PARAMETERS,NAME)
+verilator_cmd = mkdir -p $(BUILD)/verilator/$(5) && \
+  $(VERILATOR) --binary --timing --assert --build-jobs 2 -Wno-fatal \
+  -f $(1) --top $(2) $(addprefix -G,$(4)) -Mdir $(BUILD)/verilator/$(5) >/dev/null && \
+  $(BUILD)/verilator/$(5)/V$(2) +seed=$(3)
+
+test:
+	$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --jobs $(TEST_JOBS) \
+	  --timeout $(TEST_TIMEOUT) --known dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
+
+run-%:
+	$(if $(TEST_$*),,$(error no command defined for test $*))
+	$(TEST_$*)
+
+# =============================================================================
+# Housekeeping
+# =============================================================================
+
+versions:
+	@$(tool_versions)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+
+clean:
+	rm -rf $(BUILD)/tests $(BUILD)/verilator
