@@ -53,7 +53,7 @@ CONFIGS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
 top_of        = $(word 1,$(subst ., ,$(1)))
 parameters_of = $(PARAMETERS_$(word 2,$(subst ., ,$(1))))
 
-.PHONY: all lint elab test clean versions check-configs
+.PHONY: all lint elab test mutants clean versions check-configs
 
 all: lint test elab
 
@@ -117,6 +117,17 @@ run-%:
 	$(TEST_$*)
 
 # =============================================================================
+# Mutants
+# =============================================================================
+
+# RTL files whose unit tests have joined CI, by file stem
+MUTANT_UNITS ?=
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/table.tsv --work $(BUILD)/mutants \
+	  $(MUTANT_UNITS)
+
+# =============================================================================
 # Housekeeping
 # =============================================================================
 
@@ -126,4 +137,4 @@ versions:
 	@$(SLANG) --version
 
 clean:
-	rm -rf $(BUILD)/tests $(BUILD)/verilator
+	rm -rf $(BUILD)/tests $(BUILD)/verilator $(BUILD)/mutants
