@@ -122,9 +122,10 @@ run-%:
 
 # RTL files whose unit tests have joined CI, by file stem
 MUTANT_UNITS ?=
+MUTANT_TABLE ?= dv/mutants/table.tsv
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/table.tsv --work $(BUILD)/mutants \
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
 	  $(MUTANT_UNITS)
 
 # =============================================================================

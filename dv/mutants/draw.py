@@ -144,6 +144,7 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="test that must catch these faults")
+    parser.add_argument("--class", dest="kind", choices=["control", "datapath"])
     parser.add_argument("files", nargs="+")
     arguments = parser.parse_args()
 
@@ -152,7 +153,9 @@ def main():
     candidates = {}
     for file in arguments.files:
         for number, text in logic_lines(file):
-            if (file, number) not in taken and faults_of(text):
+            if (file, number) in taken or not faults_of(text):
+                continue
+            if arguments.kind is None or classify(text) == arguments.kind:
                 candidates[f"{file}:{number}"] = text
     if not candidates:
         sys.exit("no line left to draw from")
