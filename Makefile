@@ -25,7 +25,7 @@ WAIVERS      := lint/waivers.vlt
 
 MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
 
-list_files = $(shell sed -e 's/\#.*//' -e 's://.*::' $(1) 2>/dev/null)
+list_files = $(filter %.sv %.v,$(shell sed -e 's/\#.*//' -e 's://.*::' $(1) 2>/dev/null))
 
 # =============================================================================
 # Tops and builds
@@ -66,7 +66,7 @@ check-configs:
 # Lint
 # =============================================================================
 
-lint: $(addprefix lint-,$(CONFIGS))
+lint: check-configs $(addprefix lint-,$(CONFIGS))
 
 lint-%: check-configs
 	@echo "lint $(call top_of,$*) $(call parameters_of,$*)"
@@ -81,7 +81,7 @@ lint-%: check-configs
 # Elaboration
 # =============================================================================
 
-elab: $(addprefix elab-,$(CONFIGS))
+elab: check-configs $(addprefix elab-,$(CONFIGS))
 
 elab-%: check-configs
 	@echo "elab $(call top_of,$*) $(call parameters_of,$*)"
