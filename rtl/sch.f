@@ -1,4 +1,6 @@
 rtl/sch_pkg.sv
+rtl/sch_ram_sp.sv
+rtl/sch_fifo.sv
 rtl/sch_axis_if.sv
 rtl/sch_axi_if.sv
 rtl/sch_apb_if.sv
