@@ -6,6 +6,7 @@
 #define SCH_MODEL_H
 
 #include <cstdint>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -119,7 +120,9 @@ struct BlockInfo {
 
 // rgb is the input frame in raster order, the window for a partial update.
 // mem is the frame memory image starting at fm_base. It is grown to hold
-// every slice of the frame, and only the encoded slices are written.
+// every slice of the frame, and only the encoded slices are written. An
+// illegal configuration leaves mem alone, as the encoder refuses the frame.
+// A size mismatch of rgb throws std::invalid_argument.
 void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
                 std::vector<uint8_t>& mem, std::vector<BlockInfo>* blocks);
 
@@ -128,5 +131,22 @@ void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
 void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
                 std::vector<uint32_t>& rgb, std::vector<BlockInfo>* blocks,
                 bool* overrun, bool* bp_unsupported = nullptr);
+
+// -----------------------------------------------------------------------------
+// Slot model
+// -----------------------------------------------------------------------------
+
+struct SchSlotTrace {
+  std::vector<int8_t> owner;  // per slot: 0 H, 1 Y, 2 Co, 3 Cg, -1 zero
+  std::vector<int>    word;   // word index within the owning substream
+  int  used;                  // slots assigned
+  int  max_fill[4];           // largest fill after a visit
+  bool short_of_bits;         // a step found its substream short
+};
+
+// Runs the slot model over the blocks of one slice, in block order, from
+// their header and group lengths.
+void sch_slot_model(const SchConfig& cfg, const std::vector<BlockInfo>& blocks,
+                    SchSlotTrace* trace);
 
 #endif
