@@ -1,0 +1,52 @@
+// =============================================================================
+// sch_decide_bind.sv : attaches the decision checker
+// =============================================================================
+
+bind sch_decide sch_decide_chk #(
+    .SCH_HAS_10BIT(SCH_HAS_10BIT),
+    .SCH_HAS_BP   (SCH_HAS_BP),
+    .CAND_PRESENT (CAND_PRESENT)
+) u_sch_decide_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .fmt_depth10    (cfg.fmt.depth10),
+    .fmt_budget     (cfg.fmt.budget),
+    .fmt_reserve_f  (cfg.fmt.reserve_f),
+    .fmt_reserve_t  (cfg.fmt.reserve_t),
+    .in_valid       (in_valid),
+    .in_ready       (in_ready),
+    .in_tag         (in_tag),
+    .in_qp          (in_qp),
+    .in_offered     (in_offered),
+    .in_distortion  (in_distortion),
+    .in_cost        (in_cost),
+    .in_code        (in_code),
+    .in_recon       (in_recon),
+    .take           (take),
+    .held           (held),
+    .held_offered   (held_offered),
+    .held_code      (held_code),
+    .launch         (launch),
+    .product_valid  (product_valid),
+    .rule_valid     (rule_valid),
+    .qualifying     (qualifying),
+    .allowed        (allowed),
+    .fits_budget    (fits_budget),
+    .winner         (winner),
+    .release_block  (release_block),
+    .block_slice    (block_tag.slice),
+    .block_slice_col(block_tag.slice_col),
+    .block_n        (block_tag.n),
+    .block_nb       (block_tag.nb),
+    .chosen_cost    (chosen_cost),
+    .code_valid     (code.valid),
+    .code_ready     (code.ready),
+    .code_tag       (code.tag),
+    .code_qp        (code.qp),
+    .code_cost      (code.cost),
+    .code_code      (code.code),
+    .rec_valid      (rec.valid),
+    .rec_tag        (rec.tag),
+    .rec_mode       (rec.mode),
+    .rec_qp         (rec.qp)
+);
