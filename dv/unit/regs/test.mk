@@ -12,3 +12,9 @@ TEST_regs_nobp         = $(call sim_cmd,$(REGS_TB_LIST),sch_regs_tb,23,SCH_HAS_1
 TEST_regs_long         = $(call sim_cmd,$(REGS_TB_LIST),sch_regs_tb,24,RANDOM_CYCLES=400000)
 TEST_regs_random_start = $(call sim_cmd,$(REGS_TB_LIST),sch_regs_tb,25,SCH_HAS_10BIT=1,sch_regs)
 TEST_regs_verilator    = $(call verilator_cmd,$(REGS_TB_LIST),sch_regs_tb,26,SCH_HAS_10BIT=1,regs)
+
+UNIT_TESTS += regs_header
+
+TEST_regs_header = mkdir -p $(BUILD)/regs && \
+  $(CC) -std=c99 -Wall -Wextra -Werror -pedantic -Isw dv/unit/regs/sch_regs_h_test.c \
+  -o $(BUILD)/regs/sch_regs_h_test && $(BUILD)/regs/sch_regs_h_test
