@@ -15,6 +15,6 @@ TEST_regs_verilator    = $(call verilator_cmd,$(REGS_TB_LIST),sch_regs_tb,26,SCH
 
 UNIT_TESTS += regs_header
 
-TEST_regs_header = mkdir -p $(BUILD)/regs && \
+TEST_regs_header = mkdir -p $(BUILD)/regs_header && \
   $(CC) -std=c99 -Wall -Wextra -Werror -pedantic -Isw dv/unit/regs/sch_regs_h_test.c \
-  -o $(BUILD)/regs/sch_regs_h_test && $(BUILD)/regs/sch_regs_h_test
+  -o $(BUILD)/regs_header/sch_regs_h_test && $(BUILD)/regs_header/sch_regs_h_test
