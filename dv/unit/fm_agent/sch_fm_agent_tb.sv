@@ -176,7 +176,6 @@ module sch_fm_agent_tb #(
   int          dec_wait_cycles = 0;
   int          frames_done = 0;
   int          enc_frames_started = 0;
-  int          dec_frames_done = 0;
   int          write_waits = 0;
   int          aw_count = 0;
   int          ar_count = 0;

@@ -16,8 +16,6 @@ module sch_regs_tb #(
   localparam int EVENTS = 13;
 
   // Register offsets and fields, from the interface datasheet
-  localparam logic [11:0] ADDR_ID = 12'h000;
-  localparam logic [11:0] ADDR_BUILD = 12'h004;
   localparam logic [11:0] ADDR_CTRL = 12'h008;
   localparam logic [11:0] ADDR_STATUS = 12'h00C;
   localparam logic [11:0] ADDR_FRAME_SIZE = 12'h010;
@@ -28,8 +26,6 @@ module sch_regs_tb #(
   localparam logic [11:0] ADDR_WIN_ROW = 12'h024;
   localparam logic [11:0] ADDR_IRQ_STATUS = 12'h028;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h02C;
-  localparam logic [11:0] ADDR_ENC_FRAMES = 12'h030;
-  localparam logic [11:0] ADDR_DEC_FRAMES = 12'h034;
   localparam logic [11:0] ADDR_AXI_ERRORS = 12'h038;
   localparam logic [11:0] ADDR_QP_TABLE = 12'h040;
   localparam logic [11:0] ADDR_LAMBDA = 12'h080;
@@ -358,7 +354,6 @@ module sch_regs_tb #(
   int                  same_clock_clears = 0;
   int                  same_clock_counts = 0;
   int                  legal_checks = 0;
-  int                  allow_late = 0;
 
   task automatic drive_events(input logic [12:0] events);
     ctl.enc_frame_done  = events[0];
