@@ -242,8 +242,10 @@ wholly as after an encoded frame.
   completed. The decoded frame then shows the new row.
 
 The encoder waiting only backpressures its input. The decoder waiting sets
-``DEC_WAIT``, because its output may stall. A read of a slice that no
-running frame writes is never held.
+``DEC_WAIT``, because its output may stall. A read of a slice row that no
+running frame writes is never held. A slice outside a partial-update window
+shares its row with slices inside it, so its reads wait while the encoder has
+that row open.
 
 A frame whose format set differs from the committed set would make the
 decoder read new slices with the old set. When the encoder accepts such a
