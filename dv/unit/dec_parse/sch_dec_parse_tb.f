@@ -1,0 +1,33 @@
+rtl/sch_pkg.sv
+rtl/sch_rd_if.sv
+rtl/sch_cfg_if.sv
+rtl/sch_ctl_if.sv
+rtl/sch_dblk_if.sv
+rtl/sch_pix_if.sv
+rtl/sch_rec_if.sv
+rtl/sch_axis_if.sv
+-f rtl/sch_lib.f
+-f dv/models/models.f
+rtl/sch_dec_parse_pkg.sv
+rtl/sch_dec_parse_header.sv
+rtl/sch_dec_parse_group.sv
+rtl/sch_dec_parse_step.sv
+rtl/sch_dec_parse_buffer.sv
+rtl/sch_dec_parse_fetch.sv
+rtl/sch_dec_parse_seq.sv
+rtl/sch_dec_parse_demux.sv
+rtl/sch_dec_parse.sv
+rtl/sch_dec_recon.sv
+rtl/sch_dec_out.sv
+rtl/chk/sch_hs_chk.sv
+rtl/chk/sch_fifo_chk.sv
+rtl/chk/sch_ram_sp_chk.sv
+rtl/chk/sch_dec_parse_chk.sv
+rtl/chk/sch_dec_parse_window_chk.sv
+rtl/chk/sch_dec_parse_step_chk.sv
+rtl/chk/sch_dec_parse_bind.sv
+rtl/chk/sch_dec_recon_chk.sv
+rtl/chk/sch_dec_recon_bind.sv
+rtl/chk/sch_dec_out_chk.sv
+rtl/chk/sch_dec_out_bind.sv
+dv/unit/dec_parse/sch_dec_parse_tb.sv

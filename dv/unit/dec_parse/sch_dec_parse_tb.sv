@@ -1,0 +1,1131 @@
+// =============================================================================
+// sch_dec_parse_tb.sv : decoder path testbench with reference coder
+// =============================================================================
+
+module sch_dec_parse_tb #(
+    parameter int FRAME_W       = 128,
+    parameter int FRAME_H       = 16,
+    parameter int SLICE_W       = 64,
+    parameter int SLICE_H       = 8,
+    parameter bit DEPTH10       = 1'b0,
+    parameter int BPP           = 8,
+    parameter int QP_INIT       = 4,
+    parameter bit CORRUPT       = 1'b0,
+    parameter bit MID_RESET     = 1'b0,
+    parameter bit THROUGHPUT    = 1'b0,
+    parameter bit TWO_ROWS      = 1'b0,
+    parameter bit SPARSE        = 1'b0,
+    parameter int FRAMES        = 2,
+    parameter int LATENCY       = 40,
+    parameter bit SCH_HAS_10BIT = 1'b1,
+    parameter bit SCH_HAS_BP    = 1'b1
+);
+
+  import sch_pkg::*;
+
+  localparam int ModeXform = 0;
+  localparam int ModeDpcm = 1;
+  localparam int ModeBp = 2;
+  localparam int ModeMid = 3;
+  localparam int ModeTwo = 4;
+  localparam int ErrorLimit = 10;
+
+  // ===========================================================================
+  // Geometry and format, from the format text
+  // ===========================================================================
+
+  localparam int N = DEPTH10 ? 10 : 8;
+  localparam int Spr = (FRAME_W + SLICE_W - 1) / SLICE_W;
+  localparam int LastW = FRAME_W - (Spr - 1) * SLICE_W;
+  localparam int Sr = FRAME_H / SLICE_H;
+  localparam int Segments = SLICE_H / 2;
+  localparam int Budget = SLICE_W * SLICE_H * BPP;
+  localparam int SliceBeats = (Budget + 127) / 128;
+  localparam int SliceBytes = 16 * SliceBeats;
+  localparam int Slots = Budget / 48;
+  localparam int QpMax = 2 * N - 1;
+  localparam int GroupMax = 4 * (8 + N + 4);
+  localparam int Wm = N + 4;
+  localparam int MidY = N == 10 ? 4 : (BPP == 6 ? 2 : 3);
+  localparam int MidCo = 1;
+  localparam int MidCg = (BPP == 6) ? 1 : 2;
+  localparam int MidCost = 3 + 16 * (MidY + MidCo + MidCg);
+  localparam int TwoCost = 3 + 1 + 16 + 2 * (3 * N + 2);
+  localparam int ReserveF = MidCost > TwoCost ? MidCost : TwoCost;
+  localparam int Tail = (20 + 47) + 3 * (GroupMax + 47) + 47;
+  localparam int FrameBlocks = (FRAME_W / 8) * (FRAME_H / 2);
+  localparam int FrameBeats = FRAME_W * FRAME_H / 4;
+  localparam int CycleLimit = 200 * FrameBlocks * (FRAMES + 1) + 20000;
+
+  function automatic int comp_bits(int comp);
+    return comp == 0 ? N : N + 1;
+  endfunction
+
+  function automatic int mid_keep(int comp);
+    return comp == 0 ? MidY : (comp == 1 ? MidCo : MidCg);
+  endfunction
+
+  function automatic int slice_width(int col);
+    return col == Spr - 1 ? LastW : SLICE_W;
+  endfunction
+
+  function automatic int k_default(int comp);
+    int shift;
+    shift = comp == 0 ? QP_INIT / 2 : (QP_INIT + 1) / 2;
+    return shift >= 2 ? 0 : 2 - shift;
+  endfunction
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  sch_rd_if rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_cfg_if cfg ();
+  sch_ctl_if ctl ();
+  sch_dblk_if dblk (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_pix_if dpix (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_rec_if rec (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_axis_if axis (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_dec_parse #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT),
+      .SCH_HAS_BP   (SCH_HAS_BP)
+  ) u_dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .rd   (rd.src),
+      .cfg  (cfg.dst),
+      .ctl  (ctl.dparse),
+      .blk  (dblk.src)
+  );
+
+  sch_dec_recon #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT),
+      .SCH_HAS_BP   (SCH_HAS_BP)
+  ) u_recon (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .blk  (dblk.dst),
+      .cfg  (cfg.dst),
+      .ctl  (ctl.drecon),
+      .pix  (dpix.src),
+      .rec  (rec.src)
+  );
+
+  sch_dec_out #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT)
+  ) u_out (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .pix   (dpix.dst),
+      .cfg   (cfg.dst),
+      .ctl   (ctl.dout),
+      .m_axis(axis.src)
+  );
+
+  // decoder set as the register block derives it
+  initial begin
+    cfg.fmt             = '0;
+    cfg.fmt.frame_w     = DimW'(FRAME_W);
+    cfg.fmt.frame_h     = DimW'(FRAME_H);
+    cfg.fmt.slice_w     = DimW'(SLICE_W);
+    cfg.fmt.slice_h     = DimW'(SLICE_H);
+    cfg.fmt.depth10     = DEPTH10;
+    cfg.fmt.bpp         = 4'(BPP);
+    cfg.fmt.qp_init     = QpW'(QP_INIT);
+    cfg.fmt.spr         = SliceColW'(Spr);
+    cfg.fmt.last_w      = DimW'(LastW);
+    cfg.fmt.budget      = BudgetW'(Budget);
+    cfg.fmt.slice_beats = BeatOffW'(SliceBeats);
+    cfg.fmt.reserve_f   = 8'(ReserveF);
+    cfg.fmt.reserve_t   = 10'(Tail);
+    cfg.win             = '0;
+    cfg.qpt             = '0;
+    cfg.lambda          = '0;
+  end
+
+  // ===========================================================================
+  // Watchdog and errors
+  // ===========================================================================
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= CycleLimit) begin
+      $display(
+          "FAIL sch_dec_parse_tb: watchdog at cycle %0d: %0d started, %0d blocks, %0d beats, %0d reads",
+          cycle, frames_started, blocks_seen, beats_seen, commands);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $display("FAIL sch_dec_parse_tb: cycle %0d: %s", cycle, message);
+    $error("%s", message);
+    if (errors >= ErrorLimit) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference block codes
+  // ===========================================================================
+
+  typedef struct {
+    int mode;
+    bit two;
+    int map;
+    int offset;
+    int hdr_len;
+    int val[3][16];
+    int k[3][4];
+    int len[3][4];
+    int cost;
+  } code_t;
+
+  byte unsigned mem    [];
+  code_t        encoded[] [$];
+
+  // ---------------------------------------------------------------------------
+  // Encoder
+  // ---------------------------------------------------------------------------
+
+  typedef bit bits_t[$];
+
+  bits_t stream[4];
+
+  function automatic void put(int sub, int value, int width);
+    for (int b = 0; b < width; b++) begin
+      stream[sub].push_back(1'((value >> b) & 1));
+    end
+  endfunction
+
+  function automatic void rice_put(int sub, int m, int k);
+    if ((m >> k) < 8) begin
+      for (int b = 0; b < (m >> k); b++) stream[sub].push_back(1'b1);
+      stream[sub].push_back(1'b0);
+      put(sub, m & ((1 << k) - 1), k);
+    end else begin
+      for (int b = 0; b < 8; b++) stream[sub].push_back(1'b1);
+      put(sub, m, Wm);
+    end
+  endfunction
+
+  function automatic int random_color(int comp);
+    if (comp == 0) return $urandom_range((1 << N) - 1);
+    return $urandom_range((1 << (N + 1)) - 1, 1);
+  endfunction
+
+  function automatic code_t random_code(int k_bias);
+    code_t code;
+    int    pick;
+    code = '{default: 0};
+    pick = $urandom_range(99);
+    if (SPARSE) pick = pick < 90 ? 45 : pick;
+    if (pick < 30) code.mode = ModeMid;
+    else if (pick < 60) code.mode = ModeTwo;
+    else code.mode = $urandom_range(2);
+    case (code.mode)
+      ModeMid: begin
+        for (int comp = 0; comp < 3; comp++)
+        for (int i = 0; i < 16; i++) code.val[comp][i] = $urandom_range((1 << mid_keep(comp)) - 1);
+      end
+      ModeTwo: begin
+        code.two = !SPARSE && $urandom_range(2) != 0;
+        code.map = code.two ? $urandom_range(16'hffff) : 0;
+        for (int comp = 0; comp < 3; comp++) begin
+          code.val[comp][0] = random_color(comp);
+          code.val[comp][1] = code.two ? random_color(comp) : 0;
+        end
+      end
+      default: begin
+        if (code.mode == ModeBp) code.offset = $urandom_range(31);
+        for (int comp = 0; comp < 3; comp++)
+        for (int i = 0; i < 16; i++) begin
+          if ($urandom_range(99) < 6) begin
+            code.val[comp][i] = $urandom_range((1 << Wm) - 1, 8 << k_default(comp));
+          end else begin
+            code.val[comp][i] = $urandom_range((k_bias + 1) << k_default(comp));
+          end
+        end
+      end
+    endcase
+    return code;
+  endfunction
+
+  // Writes the block's bits and fills in lengths and cost
+  function automatic code_t code_bits(code_t code);
+    int mark;
+    mark = stream[0].size();
+    case (code.mode)
+      ModeXform: put(0, 0, 2);
+      ModeDpcm:  put(0, 2, 2);
+      ModeBp: begin
+        put(0, 1, 2);
+        put(0, code.offset, 5);
+      end
+      ModeMid:   put(0, 3, 3);
+      default: begin
+        put(0, 7, 3);
+        put(0, code.two, 1);
+        if (code.two) put(0, code.map, 16);
+      end
+    endcase
+    code.hdr_len = stream[0].size() - mark;
+    code.cost    = code.hdr_len;
+    for (int g = 0; g < 4; g++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        mark = stream[comp+1].size();
+        case (code.mode)
+          ModeMid: begin
+            for (int v = 0; v < 4; v++) put(comp + 1, code.val[comp][4*g+v], mid_keep(comp));
+          end
+          ModeTwo: begin
+            if (g == 0) begin
+              put(comp + 1, code.val[comp][0], comp_bits(comp));
+              if (code.two) put(comp + 1, code.val[comp][1], comp_bits(comp));
+            end
+          end
+          default: begin
+            code.k[comp][g] = k_default(comp);
+            for (int v = 0; v < 4; v++)
+            void'(rice_put(comp + 1, code.val[comp][4*g+v], k_default(comp)));
+          end
+        endcase
+        code.len[comp][g] = stream[comp+1].size() - mark;
+        code.cost += code.len[comp][g];
+      end
+    end
+    return code;
+  endfunction
+
+  function automatic int step_length(code_t code, int sub, int g);
+    if (sub == 0) return g == 0 ? code.hdr_len : 0;
+    return code.len[sub-1][g];
+  endfunction
+
+  function automatic void encode_slice(int slice, int blocks);
+    int           fill      [4];
+    int           words     [4];
+    int           mark      [4];
+    int           owner     [$];
+    int           owner_word[$];
+    int           used;
+    int           slot;
+    int           bias;
+    code_t        code;
+    byte unsigned word_byte;
+
+    encoded[slice].delete();
+    for (int sub = 0; sub < 4; sub++) stream[sub].delete();
+    used = 0;
+    bias = $urandom_range(6);
+    for (int n = 0; n < blocks; n++) begin
+      for (int sub = 0; sub < 4; sub++) mark[sub] = stream[sub].size();
+      code = code_bits(random_code(bias));
+      if (used + code.cost + ReserveF * (blocks - n - 1) + Tail > Budget) begin
+        for (int sub = 0; sub < 4; sub++) begin
+          while (stream[sub].size() > mark[sub]) void'(stream[sub].pop_back());
+        end
+        code = '{default: 0};
+        code.mode = ModeMid;
+        for (int comp = 0; comp < 3; comp++)
+        for (int i = 0; i < 16; i++) code.val[comp][i] = $urandom_range((1 << mid_keep(comp)) - 1);
+        code = code_bits(code);
+      end
+      used += code.cost;
+      encoded[slice].push_back(code);
+    end
+
+    // slot owners by the decoder model
+    slot = 0;
+    for (int sub = 0; sub < 4; sub++) begin
+      fill[sub]  = 0;
+      words[sub] = 0;
+    end
+    for (int n = 0; n < encoded[slice].size(); n++) begin
+      for (int g = 0; g < 4; g++) begin
+        for (int sub = (g == 0 ? 0 : 1); sub < 4; sub++) begin
+          while (fill[sub] < (sub == 0 ? 20 : GroupMax) && slot < Slots) begin
+            owner.push_back(sub);
+            owner_word.push_back(words[sub]);
+            words[sub]++;
+            slot++;
+            fill[sub] += 48;
+          end
+        end
+        for (int sub = (g == 0 ? 0 : 1); sub < 4; sub++) begin
+          fill[sub] -= step_length(encoded[slice][n], sub, g);
+          if (fill[sub] < 0) begin
+            $fatal(1, "reference encoder ran short in slice %0d block %0d", slice, n);
+          end
+        end
+      end
+    end
+
+    for (int i = 0; i < SliceBytes; i++) mem[slice*SliceBytes+i] = 8'h00;
+    foreach (owner[i]) begin
+      for (int b = 0; b < 6; b++) begin
+        word_byte = 0;
+        for (int j = 0; j < 8; j++) begin
+          int position;
+          position = 48 * owner_word[i] + 8 * b + j;
+          if (position < stream[owner[i]].size()) word_byte[j] = stream[owner[i]][position];
+        end
+        mem[slice*SliceBytes+6*i+b] = word_byte;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference decoder
+  // ---------------------------------------------------------------------------
+
+  bits_t ref_funnel[4];
+  bit    ref_short;
+
+  function automatic int take(int sub, int width);
+    int value;
+    value = 0;
+    for (int b = 0; b < width; b++) begin
+      if (ref_funnel[sub].size() == 0) begin
+        ref_short = 1'b1;
+      end else if (ref_funnel[sub].pop_front()) begin
+        value |= 1 << b;
+      end
+    end
+    return value;
+  endfunction
+
+  int rice_length;
+
+  function automatic int take_rice(int sub, int k);
+    int ones;
+    ones = 0;
+    while (ones < 8 && take(sub, 1) == 1) ones++;
+    if (ones < 8) begin
+      rice_length += ones + 1 + k;
+      return (ones << k) | take(sub, k);
+    end
+    rice_length += 8 + Wm;
+    return take(sub, Wm);
+  endfunction
+
+  code_t decoded[$];
+  int    overruns;
+
+  function automatic void decode_slice(int slice, int blocks);
+    int slot;
+    decoded.delete();
+    slot = 0;
+    for (int sub = 0; sub < 4; sub++) ref_funnel[sub].delete();
+    for (int n = 0; n < blocks; n++) begin
+      code_t code;
+      code = '{default: 0};
+      for (int g = 0; g < 4; g++) begin
+        for (int sub = (g == 0 ? 0 : 1); sub < 4; sub++) begin
+          while (ref_funnel[sub].size() < (sub == 0 ? 20 : GroupMax) && 48 * (slot + 1) <= Budget)
+          begin
+            for (int b = 0; b < 48; b++) begin
+              ref_funnel[sub].push_back(mem[slice*SliceBytes+6*slot+b/8][b%8]);
+            end
+            slot++;
+          end
+        end
+        ref_short = 1'b0;
+        if (g == 0) begin
+          if (take(0, 1) == 0) begin
+            code.mode    = take(0, 1) ? ModeDpcm : ModeXform;
+            code.hdr_len = 2;
+          end else if (take(0, 1) == 0) begin
+            code.mode    = ModeBp;
+            code.offset  = take(0, 5);
+            code.hdr_len = 7;
+          end else if (take(0, 1) == 0) begin
+            code.mode    = ModeMid;
+            code.hdr_len = 3;
+          end else begin
+            code.mode    = ModeTwo;
+            code.two     = take(0, 1);
+            code.map     = code.two ? take(0, 16) : 0;
+            code.hdr_len = code.two ? 20 : 4;
+          end
+          code.cost = code.hdr_len;
+        end
+        for (int comp = 0; comp < 3; comp++) begin
+          int length;
+          length = 0;
+          case (code.mode)
+            ModeMid: begin
+              for (int v = 0; v < 4; v++) code.val[comp][4*g+v] = take(comp + 1, mid_keep(comp));
+              length = 4 * mid_keep(comp);
+            end
+            ModeTwo: begin
+              if (g == 0) begin
+                code.val[comp][0] = take(comp + 1, comp_bits(comp));
+                length = comp_bits(comp);
+                if (code.two) begin
+                  code.val[comp][1] = take(comp + 1, comp_bits(comp));
+                  length += comp_bits(comp);
+                end
+              end
+            end
+            default: begin
+              code.k[comp][g] = k_default(comp);
+              rice_length = 0;
+              for (int v = 0; v < 4; v++) begin
+                code.val[comp][4*g+v] = take_rice(comp + 1, k_default(comp));
+              end
+              length = rice_length;
+            end
+          endcase
+          code.len[comp][g] = length;
+          code.cost += length;
+        end
+        if (ref_short) overruns++;
+      end
+      decoded.push_back(code);
+    end
+  endfunction
+
+  // ===========================================================================
+  // Expected frame
+  // ===========================================================================
+
+  typedef struct {
+    sch_tag_t tag;
+    code_t    code;
+    int       y[16];
+    int       co[16];
+    int       cg[16];
+  } expect_t;
+
+  expect_t expected        [ $];
+  int      frame_overruns;
+  int      frame_bp_blocks;
+  int      image_r         [];
+  int      image_g         [];
+  int      image_b         [];
+
+  function automatic int clamp_pixel(int value);
+    if (value < 0) return 0;
+    if (value > (1 << N) - 1) return (1 << N) - 1;
+    return value;
+  endfunction
+
+  function automatic expect_t rebuild(expect_t entry);
+    for (int i = 0; i < 16; i++) begin
+      int sample[3];
+      for (int comp = 0; comp < 3; comp++) begin
+        int shift;
+        int u;
+        shift = comp_bits(comp) - mid_keep(comp);
+        case (entry.code.mode)
+          ModeMid: u = (entry.code.val[comp][i] << shift) + (1 << (shift - 1));
+          ModeTwo: u = entry.code.val[comp][(entry.code.two&&entry.code.map[i])?1 : 0];
+          default: u = comp == 0 ? 1 << (N - 1) : 1 << N;
+        endcase
+        sample[comp] = comp == 0 ? u : u - (1 << N);
+      end
+      entry.y[i]  = sample[0];
+      entry.co[i] = sample[1];
+      entry.cg[i] = sample[2];
+    end
+    return entry;
+  endfunction
+
+  function automatic void build_expected();
+    code_t slice_codes[][$];
+    expected.delete();
+    frame_overruns  = 0;
+    frame_bp_blocks = 0;
+    slice_codes     = new[Spr * Sr];
+    for (int s = 0; s < Spr * Sr; s++) begin
+      int blocks;
+      blocks   = (slice_width(s % Spr) / 8) * Segments;
+      overruns = 0;
+      decode_slice(s, blocks);
+      slice_codes[s] = decoded;
+      frame_overruns += overruns;
+      if (!CORRUPT) begin
+        for (int n = 0; n < slice_codes[s].size(); n++) begin
+          if (slice_codes[s][n] != encoded[s][n]) begin
+            $fatal(1, "reference decoder disagrees with encoder: slice %0d block %0d", s, n);
+          end
+        end
+        if (overruns != 0) $fatal(1, "reference decoder overran encoded slice %0d", s);
+      end
+    end
+    image_r = new[FRAME_W * FRAME_H];
+    image_g = new[FRAME_W * FRAME_H];
+    image_b = new[FRAME_W * FRAME_H];
+    for (int r = 0; r < Sr; r++) begin
+      for (int j = 0; j < Segments; j++) begin
+        int x0;
+        x0 = 0;
+        for (int c = 0; c < Spr; c++) begin
+          int blocks;
+          blocks = slice_width(c) / 8;
+          for (int col = 0; col < blocks; col++) begin
+            expect_t entry;
+            entry.tag              = '0;
+            entry.tag.slice        = SliceIdxW'(r * Spr + c);
+            entry.tag.slice_col    = SliceColW'(c);
+            entry.tag.slice_row    = SliceRowW'(r);
+            entry.tag.col          = BlockColW'(col);
+            entry.tag.slice_x0     = BlockColW'(x0);
+            entry.tag.slice_blocks = BlockColW'(blocks);
+            entry.tag.row          = BlockRowW'(j);
+            entry.tag.n            = BlockNumW'(j * blocks + col);
+            entry.tag.nb           = BlockNumW'(blocks * Segments);
+            entry.tag.seg_first    = col == 0;
+            entry.tag.seg_last     = col == blocks - 1;
+            entry.tag.slice_last   = col == blocks - 1 && j == Segments - 1;
+            entry.tag.row_last     = entry.tag.slice_last && c == Spr - 1;
+            entry.tag.frame_last   = entry.tag.row_last && r == Sr - 1;
+            entry.code             = slice_codes[r*Spr+c][j*blocks+col];
+            entry                  = rebuild(entry);
+            if (entry.code.mode == ModeBp) frame_bp_blocks++;
+            for (int i = 0; i < 16; i++) begin
+              int t;
+              int index;
+              index = (2 * (r * Segments + j) + i / 8) * FRAME_W + 8 * (x0 + col) + i % 8;
+              t = entry.y[i] - (entry.cg[i] >>> 1);
+              image_g[index] = clamp_pixel(entry.cg[i] + t);
+              image_b[index] = clamp_pixel(t - (entry.co[i] >>> 1));
+              image_r[index] = clamp_pixel(t - (entry.co[i] >>> 1) + entry.co[i]);
+            end
+            expected.push_back(entry);
+          end
+          x0 += blocks;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Frame memory responder
+  // ===========================================================================
+
+  typedef struct {
+    logic [127:0] data;
+    logic         last;
+    logic [4:0]   tag;
+    int unsigned  due;
+  } beat_t;
+
+  beat_t       beats          [ $];
+  int          open_row;
+  int          next_beat      [];
+  int          rows_seen_open;
+  int unsigned commands;
+  int unsigned slices_cut;
+
+  task automatic memory_reset();
+    beats.delete();
+    open_row = 0;
+    foreach (next_beat[s]) next_beat[s] = 0;
+  endtask
+
+  bit trace;
+
+  task automatic memory_command();
+    if (trace) begin
+      $display("TRACE %0d: cmd %s slice %0d row %0d beat %0d len %0d tag %0d", cycle,
+               rd.cmd_type.name(), rd.cmd_slice, rd.cmd_row, rd.cmd_beat, rd.cmd_len, rd.cmd_tag);
+    end
+    if (rd.cmd_type == RdRowEnd) begin
+      if (int'(rd.cmd_row) != open_row) begin
+        fail($sformatf("RdRowEnd for row %0d while row %0d is open", rd.cmd_row, open_row));
+      end
+      open_row++;
+      return;
+    end
+    commands++;
+    if (int'(rd.cmd_row) < open_row || int'(rd.cmd_row) > open_row + 1) begin
+      fail($sformatf("read of row %0d with row %0d the oldest open", rd.cmd_row, open_row));
+    end
+    if (int'(rd.cmd_row) == open_row + 1) rows_seen_open = 2;
+    if (int'(rd.cmd_slice) != int'(rd.cmd_row) * Spr + int'(rd.cmd_tag)) begin
+      fail($sformatf("read of slice %0d for row %0d tag %0d", rd.cmd_slice, rd.cmd_row, rd.cmd_tag
+           ));
+    end
+    if (int'(rd.cmd_beat) + int'(rd.cmd_len) + 1 > SliceBeats) begin
+      fail($sformatf(
+           "read past the budget: beat %0d len %0d of %0d", rd.cmd_beat, rd.cmd_len, SliceBeats));
+    end
+    if (int'(rd.cmd_slice) >= Spr * Sr) begin
+      fail($sformatf("read of slice %0d outside the frame", rd.cmd_slice));
+      return;
+    end
+    if (int'(rd.cmd_beat) != next_beat[rd.cmd_slice]) begin
+      fail($sformatf(
+           "slice %0d read at beat %0d, expected %0d",
+           rd.cmd_slice,
+           rd.cmd_beat,
+           next_beat[rd.cmd_slice]
+           ));
+    end
+    next_beat[rd.cmd_slice] = int'(rd.cmd_beat) + int'(rd.cmd_len) + 1;
+    for (int b = 0; b <= int'(rd.cmd_len); b++) begin
+      beat_t beat;
+      for (int i = 0; i < 16; i++) begin
+        int address;
+        address = int'(rd.cmd_slice) * SliceBytes + 16 * (int'(rd.cmd_beat) + b) + i;
+        beat.data[8*i+:8] = address < mem.size() ? mem[address] : 8'hxx;
+      end
+      beat.last = b == int'(rd.cmd_len);
+      beat.tag  = rd.cmd_tag;
+      beat.due  = cycle + LATENCY;
+      beats.push_back(beat);
+    end
+  endtask
+
+  // ===========================================================================
+  // Monitors
+  // ===========================================================================
+
+  int unsigned blocks_seen;
+  int unsigned recs_seen;
+  int unsigned beats_seen;
+  int unsigned frames_started;
+  int unsigned frames_done;
+  int unsigned frames_checked;
+  int unsigned overruns_seen;
+  int unsigned bp_seen;
+  int unsigned first_block_cycle;
+  int unsigned last_block_cycle;
+  int unsigned first_beat_cycle;
+  int unsigned last_beat_cycle;
+  int unsigned blocks_total;
+  int unsigned overruns_total;
+  logic        decoder_busy;
+  logic        allow;
+  logic        checking;
+  logic        was_reset = 1'b0;
+
+  task automatic check_block();
+    expect_t entry;
+    if (blocks_seen >= expected.size()) begin
+      fail("block beyond the frame");
+      return;
+    end
+    entry = expected[blocks_seen];
+    if (dblk.tag !== entry.tag) begin
+      fail($sformatf("block %0d tag %p, expected %p", blocks_seen, dblk.tag, entry.tag));
+    end
+    if (int'(dblk.code.mode) != entry.code.mode || dblk.code.two !== entry.code.two
+        || int'(dblk.code.map) != entry.code.map || int'(dblk.code.offset) != entry.code.offset
+        || int'(dblk.code.hdr_len) != entry.code.hdr_len || dblk.code.pred !== '0) begin
+      fail($sformatf(
+           "block %0d header mode %0d two %b map %h offset %0d len %0d, expected %0d %b %h %0d %0d",
+           blocks_seen,
+           dblk.code.mode,
+           dblk.code.two,
+           dblk.code.map,
+           dblk.code.offset,
+           dblk.code.hdr_len,
+           entry.code.mode,
+           entry.code.two,
+           entry.code.map,
+           entry.code.offset,
+           entry.code.hdr_len
+           ));
+    end
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int i = 0; i < 16; i++) begin
+        if (int'(dblk.code.comp[comp].val[i]) != entry.code.val[comp][i]) begin
+          fail($sformatf(
+               "block %0d comp %0d value %0d is %0d, expected %0d",
+               blocks_seen,
+               comp,
+               i,
+               dblk.code.comp[comp].val[i],
+               entry.code.val[comp][i]
+               ));
+        end
+      end
+      for (int g = 0; g < 4; g++) begin
+        if (int'(dblk.code.comp[comp].len[g]) != entry.code.len[comp][g]
+            || int'(dblk.code.comp[comp].k[g]) != entry.code.k[comp][g]) begin
+          fail($sformatf(
+               "block %0d comp %0d group %0d len %0d k %0d, expected %0d %0d",
+               blocks_seen,
+               comp,
+               g,
+               dblk.code.comp[comp].len[g],
+               dblk.code.comp[comp].k[g],
+               entry.code.len[comp][g],
+               entry.code.k[comp][g]
+               ));
+        end
+      end
+    end
+    if (int'(dblk.cost) != entry.code.cost || int'(dblk.qp) != QP_INIT) begin
+      fail($sformatf(
+           "block %0d cost %0d qp %0d, expected %0d %0d",
+           blocks_seen,
+           dblk.cost,
+           dblk.qp,
+           entry.code.cost,
+           QP_INIT
+           ));
+    end
+  endtask
+
+  task automatic check_rec();
+    expect_t entry;
+    int      qp;
+    if (recs_seen >= expected.size()) begin
+      fail("reconstruction beyond the frame");
+      return;
+    end
+    entry = expected[recs_seen];
+    qp = entry.code.mode == ModeMid ? QpMax : (entry.code.mode == ModeTwo ? 0 : QP_INIT);
+    if (rec.tag !== entry.tag || int'(rec.mode) != entry.code.mode || int'(rec.qp) != qp) begin
+      fail($sformatf("reconstruction %0d tag, mode %0d or qp %0d wrong", recs_seen, rec.mode, rec.qp
+           ));
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (int'(rec.pix[i].y) != entry.y[i] || int'(rec.pix[i].co) != entry.co[i]
+          || int'(rec.pix[i].cg) != entry.cg[i]) begin
+        fail($sformatf(
+             "reconstruction %0d pixel %0d is %0d %0d %0d, expected %0d %0d %0d",
+             recs_seen,
+             i,
+             rec.pix[i].y,
+             rec.pix[i].co,
+             rec.pix[i].cg,
+             entry.y[i],
+             entry.co[i],
+             entry.cg[i]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_beat();
+    int line;
+    int x;
+    if (beats_seen >= FrameBeats) begin
+      fail("output beat beyond the frame");
+      return;
+    end
+    line = 4 * beats_seen / FRAME_W;
+    x    = 4 * beats_seen % FRAME_W;
+    if (axis.tuser[TuserSof] !== (beats_seen == 0)
+        || axis.tuser[TuserEol] !== (x + 4 == FRAME_W)) begin
+      fail($sformatf("beat %0d flags %b", beats_seen, axis.tuser));
+    end
+    for (int p = 0; p < 4; p++) begin
+      int index;
+      index = line * FRAME_W + x + p;
+      if (axis.tdata[30*p+:30] !== {10'(image_b[index]), 10'(image_g[index]), 10'(image_r[index])})
+      begin
+        fail($sformatf(
+             "pixel %0d,%0d is %h, expected %0d %0d %0d",
+             x + p,
+             line,
+             axis.tdata[30*p+:30],
+             image_r[index],
+             image_g[index],
+             image_b[index]
+             ));
+      end
+    end
+    if (ctl.dec_frame_done !== (beats_seen == FrameBeats - 1)) begin
+      fail($sformatf("frame done %b on beat %0d", ctl.dec_frame_done, beats_seen));
+    end
+  endtask
+
+  task automatic frame_close();
+    if (blocks_seen != expected.size() || recs_seen != expected.size()
+        || beats_seen != FrameBeats) begin
+      fail($sformatf(
+           "frame ended after %0d blocks, %0d reconstructions, %0d beats",
+           blocks_seen,
+           recs_seen,
+           beats_seen
+           ));
+    end
+    if (overruns_seen != frame_overruns) begin
+      fail($sformatf("%0d overrun pulses, expected %0d", overruns_seen, frame_overruns));
+    end
+    if (!SCH_HAS_BP && bp_seen != frame_bp_blocks) begin
+      fail($sformatf("%0d block-prediction flags, expected %0d", bp_seen, frame_bp_blocks));
+    end
+    if (open_row != Sr) begin
+      fail($sformatf("frame ended with row %0d open", open_row));
+    end
+    foreach (next_beat[s]) begin
+      if (next_beat[s] < SliceBeats) slices_cut++;
+    end
+    if (THROUGHPUT) begin
+      int unsigned block_span;
+      int unsigned beat_span;
+      block_span = last_block_cycle - first_block_cycle;
+      beat_span  = last_beat_cycle - first_beat_cycle;
+      $display("INFO sch_dec_parse_tb: %0d blocks in %0d cycles, %0d beats in %0d cycles",
+               expected.size(), block_span, FrameBeats - FRAME_W / 4, beat_span);
+      if (block_span > 4 * expected.size() + expected.size() / 25 + 16) begin
+        fail($sformatf("parse took %0d cycles for %0d blocks", block_span, expected.size()));
+      end
+      // line 0 of the first block row leaves at the block rate, so it is not timed
+      if (beat_span > (FrameBeats - FRAME_W / 4) * 26 / 25 + 16) begin
+        fail($sformatf(
+             "output took %0d cycles for the last %0d beats", beat_span, FrameBeats - FRAME_W / 4));
+      end
+    end
+    blocks_total += blocks_seen;
+    overruns_total += overruns_seen;
+    frames_checked++;
+  endtask
+
+  // Runs just after a rising edge on the values the edge sampled.
+  task automatic sample ();
+    if (was_reset && !rst_n) begin
+      if (rd.cmd_valid !== 1'b0 || rd.r_ready !== 1'b0 || dblk.valid !== 1'b0
+          || dpix.valid !== 1'b0 || axis.tvalid !== 1'b0 || rec.valid !== 1'b0
+          || ctl.dec_frame_start !== 1'b0) begin
+        fail($sformatf(
+             "output high in reset: cmd %b r_ready %b blk %b pix %b axis %b rec %b start %b",
+             rd.cmd_valid,
+             rd.r_ready,
+             dblk.valid,
+             dpix.valid,
+             axis.tvalid,
+             rec.valid,
+             ctl.dec_frame_start
+             ));
+      end
+    end
+    was_reset = !rst_n;
+    if (!rst_n) begin
+      decoder_busy = 1'b0;
+      checking     = 1'b0;
+      memory_reset();
+      return;
+    end
+
+    if (ctl.dec_frame_start === 1'b1) begin
+      if (!allow) fail("frame start while not allowed");
+      decoder_busy = 1'b1;
+      frames_started++;
+      checking      = 1'b1;
+      blocks_seen   = 0;
+      recs_seen     = 0;
+      beats_seen    = 0;
+      overruns_seen = 0;
+      bp_seen       = 0;
+      memory_reset();
+    end
+
+    if (rd.cmd_valid && rd.cmd_ready) memory_command();
+    if (rd.r_valid && rd.r_ready) void'(beats.pop_front());
+
+    if (checking) begin
+      if (dblk.valid && dblk.ready) begin
+        if (blocks_seen == 0) first_block_cycle = cycle;
+        last_block_cycle = cycle;
+        check_block();
+        blocks_seen++;
+      end
+      if (rec.valid) begin
+        check_rec();
+        recs_seen++;
+      end
+      if (ctl.parse_overrun === 1'b1) overruns_seen++;
+      if (ctl.bp_unsupported === 1'b1) bp_seen++;
+      if (axis.tvalid && axis.tready) begin
+        if (beats_seen == FRAME_W / 4) first_beat_cycle = cycle;
+        last_beat_cycle = cycle;
+        check_beat();
+        beats_seen++;
+        if (beats_seen == FrameBeats) begin
+          frame_close();
+          checking = 1'b0;
+        end
+      end
+    end
+    if (ctl.dec_frame_done === 1'b1) begin
+      decoder_busy = 1'b0;
+      frames_done++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int unsigned seed;
+  int unsigned ready_percent;
+  int unsigned data_percent;
+  int unsigned out_percent;
+  int unsigned reset_at;
+  bit          reset_done;
+  int unsigned reset_left;
+
+  task automatic new_phase();
+    if (THROUGHPUT) begin
+      ready_percent = 100;
+      data_percent  = 100;
+      out_percent   = 100;
+      return;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        ready_percent = 100;
+        data_percent  = 100;
+        out_percent   = 100;
+      end
+      1: begin
+        ready_percent = 50;
+        data_percent  = 60;
+        out_percent   = 90;
+      end
+      2: begin
+        ready_percent = 90;
+        data_percent  = 90;
+        out_percent   = 30;
+      end
+      default: begin
+        ready_percent = 70;
+        data_percent  = 80;
+        out_percent   = 70;
+      end
+    endcase
+  endtask
+
+  // Runs on the falling edge. Data is held while valid waits for ready.
+  task automatic drive(input logic r_taken);
+    if (!rst_n) begin
+      allow               = 1'b0;
+      ctl.dec_start_allow = 1'b0;
+      rd.cmd_ready        = 1'b0;
+      rd.r_valid          = 1'b0;
+      axis.tready         = 1'b0;
+      return;
+    end
+    allow = !decoder_busy && frames_started < FRAMES + (MID_RESET ? 1 : 0);
+    ctl.dec_start_allow = allow;
+    rd.cmd_ready = ($urandom_range(99) < ready_percent);
+    if (!rd.r_valid || r_taken) begin
+      rd.r_valid = 1'b0;
+      if (beats.size() != 0 && beats[0].due <= cycle && $urandom_range(99) < data_percent) begin
+        rd.r_valid = 1'b1;
+        rd.r_data  = beats[0].data;
+        rd.r_last  = beats[0].last;
+        rd.r_tag   = beats[0].tag;
+      end
+    end
+    axis.tready = ($urandom_range(99) < out_percent);
+  endtask
+
+  initial begin
+    logic r_taken;
+
+    trace = $test$plusargs("trace");
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("START sch_dec_parse_tb: %0dx%0d slices %0dx%0d depth %0d bpp %0d seed %0d", FRAME_W,
+             FRAME_H, SLICE_W, SLICE_H, N, BPP, seed);
+
+    mem       = new[Spr * Sr * SliceBytes];
+    encoded   = new[Spr * Sr];
+    next_beat = new[Spr * Sr];
+    for (int s = 0; s < Spr * Sr; s++) begin
+      if (CORRUPT) begin
+        int ones;
+        ones = $urandom_range(99);
+        for (int i = 0; i < SliceBytes; i++) begin
+          mem[s*SliceBytes+i] = $urandom_range(99) < ones ? 8'hff : 8'($urandom());
+        end
+      end else begin
+        encode_slice(s, (slice_width(s % Spr) / 8) * Segments);
+      end
+    end
+    build_expected();
+    $display("INFO sch_dec_parse_tb: %0d slices per row, %0d rows, %0d overrun steps per frame",
+             Spr, Sr, frame_overruns);
+
+    rst_n               = 1'b0;
+    ctl.dec_start_allow = 1'b0;
+    rd.cmd_ready        = 1'b0;
+    rd.r_valid          = 1'b0;
+    rd.r_data           = '0;
+    rd.r_last           = 1'b0;
+    rd.r_tag            = '0;
+    axis.tready         = 1'b0;
+    decoder_busy        = 1'b0;
+    checking            = 1'b0;
+    allow               = 1'b0;
+    reset_done          = 1'b0;
+    reset_left          = 0;
+    reset_at            = $urandom_range(FrameBlocks / 2 + 1, FrameBlocks / 8 + 1);
+    new_phase();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    drive(1'b0);
+
+    while (frames_checked < FRAMES) begin
+      @(posedge clk);
+      r_taken = rd.r_valid && rd.r_ready;
+      sample ();
+      if (cycle % 500 == 0) new_phase();
+      @(negedge clk);
+      if (reset_left != 0) begin
+        reset_left--;
+        if (reset_left == 0) rst_n = 1'b1;
+      end else if (MID_RESET && !reset_done && frames_started == 1 && blocks_seen == reset_at) begin
+        $display("INFO sch_dec_parse_tb: reset at block %0d of frame 1", blocks_seen);
+        rst_n      = 1'b0;
+        reset_left = 3;
+        reset_done = 1'b1;
+      end
+      drive(r_taken);
+    end
+
+    if (MID_RESET && !reset_done) fail("the reset in mid-frame did not happen");
+    if (CORRUPT && overruns_total == 0) fail("corrupted data raised no overrun");
+    if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
+    if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
+    if (errors == 0) begin
+      $display("PASS sch_dec_parse_tb: %0d frames, %0d blocks, %0d reads, %0d overrun steps, %0d slices cut",
+               frames_checked, blocks_total, commands, overruns_total, slices_cut);
+    end else begin
+      $display("FAIL sch_dec_parse_tb: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,38 @@
+# =============================================================================
+# test.mk : decoder parser, reconstruction and output tests
+# =============================================================================
+
+DEC_PARSE_TB_LIST := dv/unit/dec_parse/sch_dec_parse_tb.f
+
+DEC_PARSE_SMALL  := FRAME_W=128 FRAME_H=16 SLICE_W=64 SLICE_H=8 BPP=8 QP_INIT=4
+DEC_PARSE_NARROW := FRAME_W=200 FRAME_H=12 SLICE_W=64 SLICE_H=6 BPP=6 QP_INIT=0
+DEC_PARSE_WIDE   := FRAME_W=1920 FRAME_H=8 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 QP_INIT=2
+DEC_PARSE_SPR17  := FRAME_W=1088 FRAME_H=8 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 QP_INIT=7
+DEC_PARSE_SINGLE := FRAME_W=256 FRAME_H=8 SLICE_W=256 SLICE_H=2 BPP=8 QP_INIT=1
+DEC_PARSE_TALL   := FRAME_W=136 FRAME_H=24 SLICE_W=128 SLICE_H=12 BPP=8 QP_INIT=3
+DEC_PARSE_DEEP   := FRAME_W=1920 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=5
+DEC_PARSE_LONG   := FRAME_W=1920 FRAME_H=32 SLICE_W=1920 SLICE_H=16 BPP=8 QP_INIT=4
+
+UNIT_TESTS += dec_parse_small dec_parse_narrow dec_parse_wide_rate dec_parse_wide_random \
+  dec_parse_spr17 dec_parse_single dec_parse_single_rate dec_parse_tall dec_parse_corrupt \
+  dec_parse_corrupt_wide dec_parse_reset dec_parse_nobp dec_parse_no10 dec_parse_random_start \
+  dec_parse_sparse dec_parse_sparse_single dec_parse_deep_rate dec_parse_verilator
+
+TEST_dec_parse_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,1,$(DEC_PARSE_SMALL))
+TEST_dec_parse_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,2,$(DEC_PARSE_NARROW))
+TEST_dec_parse_wide_rate    = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,3,$(DEC_PARSE_WIDE) THROUGHPUT=1)
+TEST_dec_parse_wide_random  = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,4,$(DEC_PARSE_WIDE) TWO_ROWS=1)
+TEST_dec_parse_spr17        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,5,$(DEC_PARSE_SPR17))
+TEST_dec_parse_single       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,6,$(DEC_PARSE_SINGLE))
+TEST_dec_parse_single_rate  = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,7,$(DEC_PARSE_SINGLE) THROUGHPUT=1)
+TEST_dec_parse_tall         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,8,$(DEC_PARSE_TALL))
+TEST_dec_parse_corrupt      = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,9,$(DEC_PARSE_NARROW) CORRUPT=1)
+TEST_dec_parse_corrupt_wide = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,10,$(DEC_PARSE_WIDE) CORRUPT=1)
+TEST_dec_parse_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,11,$(DEC_PARSE_NARROW) MID_RESET=1)
+TEST_dec_parse_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,12,$(DEC_PARSE_SMALL) SCH_HAS_BP=0)
+TEST_dec_parse_no10         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,13,$(DEC_PARSE_SMALL) SCH_HAS_10BIT=0)
+TEST_dec_parse_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,14,$(DEC_PARSE_NARROW),sch_dec_parse)
+TEST_dec_parse_sparse        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,16,$(DEC_PARSE_DEEP) SPARSE=1)
+TEST_dec_parse_sparse_single = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,17,$(DEC_PARSE_LONG) SPARSE=1)
+TEST_dec_parse_deep_rate     = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,18,$(DEC_PARSE_DEEP) THROUGHPUT=1 FRAMES=1)
+TEST_dec_parse_verilator    = $(call verilator_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,15,$(DEC_PARSE_NARROW) MID_RESET=1,dec_parse)

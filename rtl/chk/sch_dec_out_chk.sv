@@ -1,0 +1,97 @@
+// =============================================================================
+// sch_dec_out_chk.sv : raster output framing checker
+// =============================================================================
+
+module sch_dec_out_chk
+  import sch_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [  DimW-1:0] frame_w,
+    input logic [  DimW-1:0] frame_h,
+    input logic              depth10,
+    input logic              pix_valid,
+    input logic              pix_ready,
+    input logic [ BeatW-1:0] tdata,
+    input logic [TuserW-1:0] tuser,
+    input logic              tvalid,
+    input logic              tready,
+    input logic              dec_frame_done,
+    input logic              write_grant,
+    input logic              write_room,
+    input logic              read_grant,
+    input logic              read_ready
+);
+
+  sch_hs_chk #(
+      .WIDTH(BeatW + TuserW)
+  ) u_axis_hs_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(tvalid),
+      .ready(tready),
+      .data ({tdata, tuser})
+  );
+
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !pix_ready)
+  else $error("%m: pix ready high in reset");
+
+  a_port_shared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(write_grant && read_grant) && (!write_grant || write_room) && (!read_grant || read_ready))
+  else $error("%m: ring access without room or data");
+
+  // ===========================================================================
+  // Framing
+  // ===========================================================================
+
+  logic        beat;
+  int unsigned column;
+  int unsigned line;
+  int unsigned beats_per_line;
+
+  assign beat           = tvalid && tready;
+  assign beats_per_line = 32'(frame_w) / PixelsPerBeat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      column <= 0;
+      line   <= 0;
+    end else if (beat) begin
+      if (column + 1 == beats_per_line) begin
+        column <= 0;
+        line   <= (line + 1 == 32'(frame_h)) ? 0 : line + 1;
+      end else begin
+        column <= column + 1;
+      end
+    end
+  end
+
+  a_sof :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid |-> tuser[TuserSof] == (column == 0 && line == 0))
+  else $error("%m: SOF %b at beat %0d of line %0d", tuser[TuserSof], column, line);
+
+  a_eol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid |-> tuser[TuserEol] == (column + 1 == beats_per_line))
+  else $error("%m: EOL %b at beat %0d of line %0d", tuser[TuserEol], column, line);
+
+  a_frame_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_frame_done == (beat && column + 1 == beats_per_line && line + 1 == 32'(frame_h)))
+  else $error("%m: dec_frame_done at beat %0d of line %0d", column, line);
+
+  a_narrow_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tvalid && !depth10 |-> (tdata & {PixelsPerBeat * 3{2'b11, 8'h00}}) == '0)
+  else $error("%m: 8-bit beat with upper sample bits set");
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the input valid is kept for waveform reading
+  logic unused_valid;
+  assign unused_valid = pix_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,55 @@
+// =============================================================================
+// sch_dec_parse_bind.sv : checker binds of the parser
+// =============================================================================
+
+bind sch_dec_parse sch_dec_parse_chk u_sch_dec_parse_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .slice_beats    (cfg.fmt.slice_beats),
+    .spr            (cfg.fmt.spr),
+    .slice_h        (cfg.fmt.slice_h),
+    .frame_h        (cfg.fmt.frame_h),
+    .qp_init        (cfg.fmt.qp_init),
+    .dec_start_allow(ctl.dec_start_allow),
+    .dec_frame_start(ctl.dec_frame_start),
+    .parse_overrun  (ctl.parse_overrun),
+    .cmd_valid      (rd.cmd_valid),
+    .cmd_ready      (rd.cmd_ready),
+    .cmd_type       (rd.cmd_type),
+    .cmd_slice      (rd.cmd_slice),
+    .cmd_row        (rd.cmd_row),
+    .cmd_beat       (rd.cmd_beat),
+    .cmd_len        (rd.cmd_len),
+    .cmd_tag        (rd.cmd_tag),
+    .r_ready        (rd.r_ready),
+    .blk_valid      (blk.valid),
+    .blk_ready      (blk.ready),
+    .blk_tag        (blk.tag),
+    .blk_qp         (blk.qp),
+    .blk_cost       (blk.cost),
+    .blk_code       (blk.code)
+);
+
+bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .window_shift    (frame.window_shift),
+    .alloc           (u_fetch.alloc),
+    .landed          (u_fetch.landed),
+    .freed           (u_fetch.freed),
+    .beat_take       (u_fetch.beat_take),
+    .outstanding     (u_fetch.outstanding),
+    .lookahead_bytes (u_buffer.bytes),
+    .lookahead_active(active),
+    .consume         (consume)
+);
+
+bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fire     (fire),
+    .ctx      (current),
+    .ctx_next (step_next),
+    .slots    (slots),
+    .group_max(frame.group_max)
+);

@@ -1,0 +1,56 @@
+// =============================================================================
+// sch_dec_parse_window_chk.sv : read window and lookahead invariants
+// =============================================================================
+
+module sch_dec_parse_window_chk
+  import sch_pkg::*;
+  import sch_dec_parse_pkg::*;
+#(
+    parameter int COLS = 2 ** SliceColW
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic [WindowShiftW-1:0]                      window_shift,
+    input logic [        COLS-1:0][       LinePtrW-1:0] alloc,
+    input logic [        COLS-1:0][       LinePtrW-1:0] landed,
+    input logic [        COLS-1:0][       LinePtrW-1:0] freed,
+    input logic                                         beat_take,
+    input logic [            11:0]                      outstanding,
+    input logic [             1:0][LookaheadCountW-1:0] lookahead_bytes,
+    input logic                                         lookahead_active,
+    input logic [  SlotCountW-1:0]                      consume
+);
+
+  logic [LinePtrW-1:0] window_lines;
+
+  assign window_lines = LinePtrW'(BufferLines) >> window_shift;
+
+  for (genvar c = 0; c < COLS; c++) begin : g_col
+    a_window_room :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc[c] - freed[c] <= window_lines)
+    else
+      $error(
+          "%m: column %0d holds %0d lines in a window of %0d", c, alloc[c] - freed[c], window_lines
+      );
+
+    a_landed_allocated :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc[c] - landed[c] <= LinePtrW'(BufferLines))
+    else $error("%m: column %0d landed past its allocation", c);
+  end
+
+  a_no_stray_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> outstanding != '0)
+  else $error("%m: read data beyond the requested beats");
+
+  a_lookahead_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(lookahead_bytes[0]) <= LookaheadBytes && 32'(lookahead_bytes[1]) <= LookaheadBytes)
+  else $error("%m: lookahead over capacity");
+
+  a_consume_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(consume) * SlotBytes <= 32'(lookahead_bytes[lookahead_active]))
+  else $error("%m: %0d slots taken from %0d bytes", consume, lookahead_bytes[lookahead_active]);
+
+endmodule

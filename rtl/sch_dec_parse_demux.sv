@@ -1,0 +1,272 @@
+// =============================================================================
+// sch_dec_parse_demux.sv : slice contexts, step issue and block assembly
+// =============================================================================
+
+module sch_dec_parse_demux
+  import sch_pkg::*;
+  import sch_dec_parse_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // the frame set is shared, so each unit reads only part of it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t                          frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            frame_init,
+    output logic                            parse_done,
+    // sequence
+    output logic                            advance,
+    input  logic      [                1:0] step,
+    input  sch_tag_t                        tag,
+    input  logic                            segment_end,
+    input  logic      [      SliceColW-1:0] col,
+    input  logic      [      BlockRowW-1:0] seg_row,
+    input  logic      [      SliceRowW-1:0] slice_row,
+    input  logic                            next_exists,
+    input  logic                            next_switch,
+    input  logic      [      SliceColW-1:0] next_col,
+    input  logic                            next_fresh,
+    input  logic      [      SliceRowW-1:0] next_slice_row,
+    // lookahead
+    output logic                            load_valid,
+    output logic                            load_buffer,
+    output logic      [      SliceColW-1:0] load_col,
+    output logic      [       LinePtrW-1:0] load_line,
+    output logic      [      LineByteW-1:0] load_drop,
+    output logic                            release_valid,
+    output logic                            release_buffer,
+    output logic                            active,
+    output logic      [     SlotCountW-1:0] consume,
+    input  logic      [          HeadW-1:0] head,
+    input  logic      [LookaheadCountW-1:0] head_bytes,
+    // window
+    output logic      [      SliceColW-1:0] base_col,
+    output logic      [      SliceRowW-1:0] base_row,
+    input  logic                            base_valid,
+    input  logic      [       LinePtrW-1:0] base_line,
+    output logic                            consumer_valid,
+    output logic      [      SliceColW-1:0] consumer_col,
+    output logic      [       LinePtrW-1:0] consumer_line,
+    output logic                            slice_end,
+    output logic      [      SliceColW-1:0] slice_end_col,
+    output logic      [      SliceRowW-1:0] slice_end_row,
+    // blocks
+    output logic                            block_valid,
+    input  logic                            block_ready,
+    output sch_tag_t                        block_tag,
+    output logic      [          CostW-1:0] block_cost,
+    output sch_code_t                       block_code,
+    output logic                            overrun_pulse
+);
+
+  localparam int Cols = MaxSlicesPerRow;
+
+  // ===========================================================================
+  // Contexts
+  // ===========================================================================
+
+  ctx_t [     Cols-1:0] store;
+  ctx_t                 current;
+  ctx_t                 upcoming;
+  ctx_t                 step_next;
+  ctx_t                 source;
+
+  logic                 current_loaded;
+  logic                 upcoming_loaded;
+  logic                 running;
+
+  logic                 source_is_next;
+  logic [SliceColW-1:0] source_col;
+  logic                 source_fresh;
+  logic                 source_valid;
+  logic                 load_current;
+  logic                 load_upcoming;
+  logic                 fire;
+  logic                 switching;
+
+  assign source_is_next = current_loaded;
+  assign source_col     = source_is_next ? next_col : col;
+  assign source_fresh   = source_is_next ? next_fresh : seg_row == '0;
+  assign base_col       = source_col;
+  assign base_row       = source_is_next ? next_slice_row : slice_row;
+  assign source_valid   = !source_fresh || base_valid;
+
+  always_comb begin
+    if (source_fresh) begin
+      source           = '0;
+      source.bits_left = frame.budget;
+      source.base      = base_line;
+    end else begin
+      source = (32'(source_col) < Cols) ? store[source_col] : '0;
+    end
+  end
+
+  assign switching = fire && segment_end && (next_switch || !next_exists);
+  assign load_current = running && !current_loaded && source_valid;
+  assign load_upcoming = running && current_loaded && !upcoming_loaded && next_exists
+                      && next_switch && source_valid && !(fire && segment_end);
+
+  assign load_valid = load_current || load_upcoming;
+  assign load_buffer = load_current ? active : !active;
+  assign load_col = source_col;
+  assign load_line = source.base + LinePtrW'(source.byte_off >> $clog2(LineBytes));
+  assign load_drop = source.byte_off[LineByteW-1:0];
+  assign release_valid = switching;
+  assign release_buffer = active;
+
+  // ===========================================================================
+  // Step
+  // ===========================================================================
+
+  sch_mode_e                                 block_mode;
+  logic                                      block_two;
+  logic      [SlotCountW-1:0]                slots;
+  logic                                      slots_ready;
+  logic                                      overrun;
+  sch_mode_e                                 hdr_mode;
+  logic                                      hdr_two;
+  logic      [          15:0]                hdr_map;
+  logic      [           4:0]                hdr_offset;
+  logic      [   HdrLenW-1:0]                hdr_length;
+  sch_val_t  [           2:0][          3:0] values;
+  logic      [           2:0][GroupLenW-1:0] lengths;
+  logic      [           2:0][       KW-1:0] k_used;
+
+  sch_dec_parse_step u_step (
+      .ctx        (current),
+      .frame      (frame),
+      .step       (step),
+      .block_mode (block_mode),
+      .block_two  (block_two),
+      .head       (head),
+      .head_bytes (head_bytes),
+      .ctx_next   (step_next),
+      .slots      (slots),
+      .slots_ready(slots_ready),
+      .overrun    (overrun),
+      .hdr_mode   (hdr_mode),
+      .hdr_two    (hdr_two),
+      .hdr_map    (hdr_map),
+      .hdr_offset (hdr_offset),
+      .hdr_length (hdr_length),
+      .values     (values),
+      .lengths    (lengths),
+      .k_used     (k_used)
+  );
+
+  assign fire           = running && current_loaded && slots_ready && (step != 2'd3 || block_ready);
+  assign advance        = fire;
+  assign consume        = fire ? slots : '0;
+
+  assign consumer_valid = running && current_loaded;
+  assign consumer_col   = col;
+  assign consumer_line  = current.base + LinePtrW'(current.byte_off >> $clog2(LineBytes));
+
+  assign slice_end      = fire && segment_end && seg_row == frame.segments - 1'b1;
+  assign slice_end_col  = col;
+  assign slice_end_row  = slice_row;
+
+  // ===========================================================================
+  // Block assembly
+  // ===========================================================================
+
+  sch_code_t             code;
+  sch_code_t             code_next;
+  logic      [CostW-1:0] cost;
+  logic      [CostW-1:0] cost_next;
+
+  always_comb begin
+    code_next = code;
+    cost_next = cost;
+    if (step == 2'd0) begin
+      code_next         = '0;
+      code_next.mode    = hdr_mode;
+      code_next.two     = hdr_two;
+      code_next.map     = hdr_map;
+      code_next.offset  = hdr_offset;
+      code_next.hdr_len = hdr_length;
+      cost_next         = CostW'(hdr_length);
+    end
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int v = 0; v < 4; v++) begin
+        code_next.comp[comp].val[4*step+v] = values[comp][v];
+      end
+      code_next.comp[comp].k[step] = k_used[comp];
+      code_next.comp[comp].len[step] = lengths[comp];
+      cost_next = cost_next + CostW'(lengths[comp]);
+    end
+  end
+
+  assign block_valid = fire && step == 2'd3;
+  assign block_tag   = tag;
+  assign block_cost  = cost_next;
+  assign block_code  = code_next;
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      code <= code_next;
+      cost <= cost_next;
+      if (step == 2'd0) begin
+        block_mode <= hdr_mode;
+        block_two  <= hdr_two;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Context and load state
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (fire && segment_end) begin
+      store[col] <= step_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_current) begin
+      current <= source;
+    end else if (fire) begin
+      current <= (switching && upcoming_loaded) ? upcoming : step_next;
+    end
+    if (load_upcoming) begin
+      upcoming <= source;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      current_loaded  <= 1'b0;
+      upcoming_loaded <= 1'b0;
+      active          <= 1'b0;
+      running         <= 1'b0;
+      parse_done      <= 1'b0;
+      overrun_pulse   <= 1'b0;
+    end else if (frame_init) begin
+      current_loaded  <= 1'b0;
+      upcoming_loaded <= 1'b0;
+      active          <= 1'b0;
+      running         <= 1'b1;
+      parse_done      <= 1'b0;
+      overrun_pulse   <= 1'b0;
+    end else begin
+      overrun_pulse <= fire && overrun;
+      if (load_current) begin
+        current_loaded <= 1'b1;
+      end
+      if (load_upcoming) begin
+        upcoming_loaded <= 1'b1;
+      end
+      if (switching) begin
+        active          <= !active;
+        current_loaded  <= upcoming_loaded;
+        upcoming_loaded <= 1'b0;
+        if (!next_exists) begin
+          running    <= 1'b0;
+          parse_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

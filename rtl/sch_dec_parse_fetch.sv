@@ -1,0 +1,329 @@
+// =============================================================================
+// sch_dec_parse_fetch.sv : slice read requests and window refill
+// =============================================================================
+
+module sch_dec_parse_fetch
+  import sch_pkg::*;
+  import sch_dec_parse_pkg::*;
+(
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+           sch_rd_if.src                                  rd,
+    // the frame set is shared, so each unit reads only part of it
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  frame_t                                        frame,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                          frame_init,
+    input  logic                                          frame_run,
+    output logic                                          idle,
+    output logic                                          write_valid,
+    output logic         [  SliceColW-1:0]                write_col,
+    output logic         [BufferAddrW-1:0]                write_line,
+    output logic         [      LineW-1:0]                write_data,
+    input  logic         [            1:0][SliceColW-1:0] query_col,
+    output logic         [            1:0][ LinePtrW-1:0] query_landed,
+    input  logic         [  SliceColW-1:0]                base_col,
+    input  logic         [  SliceRowW-1:0]                base_row,
+    output logic                                          base_valid,
+    output logic         [   LinePtrW-1:0]                base_line,
+    input  logic                                          consumer_valid,
+    input  logic         [  SliceColW-1:0]                consumer_col,
+    input  logic         [   LinePtrW-1:0]                consumer_line,
+    input  logic                                          slice_end,
+    input  logic         [  SliceColW-1:0]                slice_end_col,
+    input  logic         [  SliceRowW-1:0]                slice_end_row
+);
+
+  // one entry per column index, so no select can pass the end
+  localparam int Cols = 2 ** SliceColW;
+  localparam int BurstBeatsMax = 16;
+  localparam int OutstandingW = 12;
+  localparam int CmdFifoDepth = 2;
+
+  typedef struct packed {
+    sch_rd_cmd_e          cmd_type;
+    logic [SliceIdxW-1:0] slice;
+    logic [SliceRowW-1:0] row;
+    logic [BeatOffW-1:0]  beat;
+    logic [BurstLenW-1:0] len;
+    logic [RdTagW-1:0]    tag;
+  } cmd_t;
+
+  // ===========================================================================
+  // Per-column state
+  // ===========================================================================
+
+  logic [     Cols-1:0][SliceRowW-1:0] read_row;
+  logic [     Cols-1:0][ BeatOffW-1:0] read_beat;
+  logic [     Cols-1:0]                read_done;
+  logic [     Cols-1:0][ LinePtrW-1:0] alloc;
+  logic [     Cols-1:0][ LinePtrW-1:0] landed;
+  logic [     Cols-1:0][ LinePtrW-1:0] freed;
+  logic [     Cols-1:0][ LinePtrW-1:0] next_base;
+  logic [     Cols-1:0][SliceRowW-1:0] consumer_row;
+  logic [     Cols-1:0][ LinePtrW-1:0] consumer_base;
+
+  logic [SliceRowW-1:0]                low_row;
+  logic [SliceIdxW-1:0]                low_slice;
+  logic [          1:0][  SliceColW:0] finished;
+  logic [SliceColW-1:0]                visit;
+  logic                                rows_ended;
+
+  logic [ LinePtrW-1:0]                window_lines;
+  logic [ LinePtrW-1:0]                burst_lines;
+
+  assign window_lines = LinePtrW'(BufferLines) >> frame.window_shift;
+  // a burst waits for a quarter window of room, then takes what fits
+  assign burst_lines = (window_lines >> 2) < LinePtrW'(BurstBeatsMax / 2)
+                     ? window_lines >> 2 : LinePtrW'(BurstBeatsMax / 2);
+  assign rows_ended = low_row == frame.slice_rows;
+
+  for (genvar q = 0; q < 2; q++) begin : g_query
+    assign query_landed[q] = landed[query_col[q]];
+  end
+
+  // slice base for the parser's next context
+  always_comb begin
+    base_valid = 1'b0;
+    base_line  = consumer_base[base_col];
+    if (consumer_row[base_col] == base_row) begin
+      base_valid = 1'b1;
+    end else if (read_row[base_col] == base_row) begin
+      base_valid = 1'b1;
+      base_line  = next_base[base_col];
+    end
+  end
+
+  // ===========================================================================
+  // Request decision
+  // ===========================================================================
+
+  cmd_t                              cmd_in;
+  cmd_t                              cmd_out;
+  logic                              cmd_push;
+  logic                              cmd_ready;
+  logic                              cmd_valid;
+  logic [$clog2(CmdFifoDepth+1)-1:0] cmd_count;
+
+  logic                              row_end_due;
+  logic                              visit_clash;
+  logic                              advance;
+  logic                              issue;
+  logic [              BeatOffW-1:0] remaining;
+  logic [              BeatOffW-1:0] burst_beats;
+  logic [              LinePtrW-1:0] burst_need;
+  logic [              BeatOffW-1:0] room_beats;
+  logic [              LinePtrW-1:0] space;
+  logic                              visit_last;
+  logic                              has_next_row;
+
+  assign row_end_due  = frame_run && !rows_ended && finished[low_row[0]] == (SliceColW + 1)'(frame.spr);
+  assign visit_clash = slice_end && slice_end_col == visit;
+  assign has_next_row = read_row[visit] + 1'b1 < frame.slice_rows;
+  assign remaining = frame.slice_beats - read_beat[visit];
+  assign room_beats = BeatOffW'({space, 1'b0}) < BeatOffW'(BurstBeatsMax)
+                    ? BeatOffW'({space, 1'b0}) : BeatOffW'(BurstBeatsMax);
+  assign burst_beats = remaining < room_beats ? remaining : room_beats;
+  assign burst_need = LinePtrW'((burst_beats + 1'b1) >> 1);
+  assign space = window_lines - (alloc[visit] - freed[visit]);
+  assign visit_last = burst_beats == remaining;
+
+  always_comb begin
+    advance = 1'b0;
+    issue   = 1'b0;
+    if (frame_run && cmd_ready && !row_end_due && !visit_clash) begin
+      if (read_done[visit]) begin
+        // a column reads at most one slice ahead of its consumer, so one
+        // saved base per column is enough
+        advance = read_row[visit] <= low_row && read_row[visit] <= consumer_row[visit]
+                  && has_next_row;
+      end else begin
+        issue = remaining != '0 && (space >= burst_lines || burst_beats == remaining);
+      end
+    end
+  end
+
+  always_comb begin
+    cmd_in = '0;
+    if (row_end_due) begin
+      cmd_in.cmd_type = RdRowEnd;
+      cmd_in.row      = low_row;
+    end else begin
+      cmd_in.cmd_type = RdData;
+      cmd_in.slice    = (read_row[visit] == low_row ? low_slice : low_slice + SliceIdxW'(frame.spr))
+                      + SliceIdxW'(visit);
+      cmd_in.row = read_row[visit];
+      cmd_in.beat = read_beat[visit];
+      cmd_in.len = BurstLenW'(burst_beats - 1'b1);
+      cmd_in.tag = RdTagW'(visit);
+    end
+  end
+
+  assign cmd_push = (row_end_due && cmd_ready) || issue;
+
+  sch_fifo #(
+      .WIDTH($bits(cmd_t)),
+      .DEPTH(CmdFifoDepth)
+  ) u_cmd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_push),
+      .in_ready (cmd_ready),
+      .in_data  (cmd_in),
+      .out_valid(cmd_valid),
+      .out_ready(rd.cmd_ready),
+      .out_data (cmd_out),
+      .count    (cmd_count)
+  );
+
+  assign rd.cmd_valid = cmd_valid;
+  assign rd.cmd_type  = cmd_out.cmd_type;
+  assign rd.cmd_slice = cmd_out.slice;
+  assign rd.cmd_row   = cmd_out.row;
+  assign rd.cmd_beat  = cmd_out.beat;
+  assign rd.cmd_len   = cmd_out.len;
+  assign rd.cmd_tag   = cmd_out.tag;
+
+  // ===========================================================================
+  // Read data into lines
+  // ===========================================================================
+
+  logic                    second_half;
+  logic [    MemDataW-1:0] low_half;
+  logic                    line_done;
+  logic [       LineW-1:0] line_data;
+  logic [   SliceColW-1:0] line_col;
+  logic                    beat_take;
+  logic [OutstandingW-1:0] outstanding;
+
+  assign beat_take = rd.r_valid && rd.r_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd.r_ready  <= 1'b0;
+      second_half <= 1'b0;
+      line_done   <= 1'b0;
+    end else begin
+      rd.r_ready <= 1'b1;
+      line_done  <= beat_take && (second_half || rd.r_last);
+      if (beat_take) begin
+        second_half <= !second_half && !rd.r_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      if (second_half) begin
+        line_data <= {rd.r_data, low_half};
+      end else begin
+        low_half  <= rd.r_data;
+        line_data <= {{MemDataW{1'b0}}, rd.r_data};
+      end
+      line_col <= SliceColW'(rd.r_tag);
+    end
+  end
+
+  assign write_valid = line_done;
+  assign write_col   = line_col;
+  assign write_line  = landed[line_col][BufferAddrW-1:0];
+  assign write_data  = line_data;
+
+  // ===========================================================================
+  // Column state update
+  // ===========================================================================
+
+  logic [SliceColW-1:0] visit_next;
+
+  assign visit_next = (visit + 1'b1 >= frame.spr) ? '0 : visit + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_init) begin
+      read_row      <= '0;
+      read_beat     <= '0;
+      read_done     <= '0;
+      alloc         <= '0;
+      landed        <= '0;
+      freed         <= '0;
+      next_base     <= '0;
+      consumer_row  <= '0;
+      consumer_base <= '0;
+      low_row       <= '0;
+      low_slice     <= '0;
+      finished      <= '0;
+      visit         <= '0;
+      outstanding   <= '0;
+    end else begin
+      logic [1:0][SliceColW:0] finished_next;
+      finished_next = finished;
+
+      if (frame_run) begin
+        visit <= visit_next;
+      end
+
+      // row end
+      if (row_end_due && cmd_ready) begin
+        low_row   <= low_row + 1'b1;
+        low_slice <= low_slice + SliceIdxW'(frame.spr);
+        finished_next[low_row[0]] = '0;
+      end
+
+      // visit
+      if (advance) begin
+        read_row[visit]  <= read_row[visit] + 1'b1;
+        read_done[visit] <= 1'b0;
+        read_beat[visit] <= '0;
+        next_base[visit] <= alloc[visit];
+      end
+      if (issue) begin
+        alloc[visit]     <= alloc[visit] + burst_need;
+        read_beat[visit] <= read_beat[visit] + burst_beats;
+        if (visit_last) begin
+          read_done[visit] <= 1'b1;
+          finished_next[read_row[visit][0]] = finished_next[read_row[visit][0]] + 1'b1;
+        end
+      end
+
+      // consumer position
+      if (consumer_valid) begin
+        freed[consumer_col] <= consumer_line;
+      end
+
+      // slice end, which drops the unread rest of the slice
+      if (slice_end) begin
+        consumer_row[slice_end_col] <= slice_end_row + 1'b1;
+        if (read_row[slice_end_col] == slice_end_row) begin
+          consumer_base[slice_end_col] <= alloc[slice_end_col];
+          freed[slice_end_col]         <= alloc[slice_end_col];
+          if (!read_done[slice_end_col]) begin
+            read_done[slice_end_col] <= 1'b1;
+            finished_next[slice_end_row[0]] = finished_next[slice_end_row[0]] + 1'b1;
+          end
+        end else begin
+          consumer_base[slice_end_col] <= next_base[slice_end_col];
+          freed[slice_end_col]         <= next_base[slice_end_col];
+        end
+      end
+
+      finished <= finished_next;
+
+      // landed lines
+      if (line_done) begin
+        landed[line_col] <= landed[line_col] + 1'b1;
+      end
+
+      outstanding <= outstanding
+          + ((issue) ? OutstandingW'(burst_beats) : '0)
+          - OutstandingW'(beat_take);
+    end
+  end
+
+  assign idle = rows_ended && !cmd_valid && outstanding == '0 && !line_done;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the credit of the command queue is read through its ready
+  logic [$clog2(CmdFifoDepth+1)-1:0] unused_count;
+  assign unused_count = cmd_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
