@@ -306,7 +306,9 @@ A block qualifies when its 16 pixels hold at most two distinct values. Color
 color 0. A flat block has one color and costs ``3 + 1 + 3N + 2`` bits. A
 two-color block sets map bit ``i`` where pixel ``i`` equals color 1 and costs
 ``3 + 1 + 16 + 2 (3N + 2)`` bits, 72 bits for ``N = 8`` and 84 bits for
-``N = 10``. Both are exact.
+``N = 10``. Both are exact. A decoder clamps each colour to its
+component's range, which only changes a colour that an encoder cannot
+produce.
 
 3.9 Error bound
 ---------------
