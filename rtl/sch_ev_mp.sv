@@ -1,0 +1,351 @@
+// =============================================================================
+// sch_ev_mp.sv : midpoint and flat or two-color candidates
+// =============================================================================
+
+module sch_ev_mp
+  import sch_pkg::*;
+#(
+    parameter bit SCH_HAS_10BIT = 1'b1
+) (
+    input logic           clk,
+    input logic           rst_n,
+          sch_blk_if.dst  blk,
+          sch_cfg_if.dst  cfg,
+          sch_cand_if.src mid,
+          sch_cand_if.src two
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int Rates = 3;
+  localparam int Comps = 3;
+  localparam int Groups = 4;
+  localparam int GroupPixels = BlockPixels / Groups;
+  localparam int RateW = 2;
+
+  localparam int WeightY = 12;
+  localparam int WeightCo = 2;
+  localparam int WeightCg = 3;
+
+  localparam int MidHeaderBits = 3;
+  localparam int FlatHeaderBits = 4;
+  localparam int TwoHeaderBits = FlatHeaderBits + BlockPixels;
+
+  // bits dropped from a sample's unsigned form
+  function automatic int unsigned drop_bits(int comp, int unsigned rate);
+    return comp_width(comp, rate == 2) - mid_bits(comp, rate);
+  endfunction
+
+  function automatic int unsigned largest_drop(int comp);
+    int unsigned largest;
+    largest = 0;
+    for (int unsigned rate = 0; rate < Rates; rate++) begin
+      if (drop_bits(comp, rate) > largest) begin
+        largest = drop_bits(comp, rate);
+      end
+    end
+    return largest;
+  endfunction
+
+  // An error is at most half a step, 2^(drop - 1), in magnitude.
+  function automatic longint unsigned largest_pixel_dist();
+    longint unsigned error_y;
+    longint unsigned error_co;
+    longint unsigned error_cg;
+    error_y  = 64'd1 << (largest_drop(0) - 1);
+    error_co = 64'd1 << (largest_drop(1) - 1);
+    error_cg = 64'd1 << (largest_drop(2) - 1);
+    return WeightY * error_y * error_y + WeightCo * error_co * error_co +
+        WeightCg * error_cg * error_cg;
+  endfunction
+
+  localparam int PixelDistW = $clog2(largest_pixel_dist() + 1);
+  localparam int GroupDistW = PixelDistW + $clog2(BlockPixels);
+
+  typedef logic signed [CW-1:0] error_t;
+  typedef logic [PixelDistW-1:0] pixel_dist_t;
+
+  // ===========================================================================
+  // Midpoint arithmetic
+  // ===========================================================================
+
+  // Kept bits, reconstruction and error of one sample at one rate. The error
+  // is taken as source minus reconstruction, and only its square is used.
+  function automatic logic [CW-1:0] mid_code(sch_ycc_t px, int comp, int unsigned rate);
+    return to_unsigned(px, comp, rate == 2) >> drop_bits(comp, rate);
+  endfunction
+
+  function automatic error_t mid_error(sch_ycc_t px, int comp, int unsigned rate);
+    logic [CW-1:0] kept_low;
+    logic [CW-1:0] half;
+    half     = CW'(1) << (drop_bits(comp, rate) - 1);
+    kept_low = to_unsigned(px, comp, rate == 2) & ((CW'(1) << drop_bits(comp, rate)) - 1'b1);
+    return $signed(kept_low - half);
+  endfunction
+
+  function automatic sch_ycc_t mid_recon(sch_ycc_t px, int unsigned rate);
+    sch_ycc_t          out;
+    logic     [CW-1:0] level;
+    out = px;
+    for (int comp = 0; comp < Comps; comp++) begin
+      level = (mid_code(px, comp, rate) << drop_bits(comp, rate)) |
+          (CW'(1) << (drop_bits(comp, rate) - 1));
+      out = from_unsigned(out, comp, level, rate == 2);
+    end
+    return out;
+  endfunction
+
+  function automatic pixel_dist_t pixel_dist(error_t error_y, error_t error_co, error_t error_cg);
+    return pixel_dist_t'(WeightY * error_y * error_y + WeightCo * error_co * error_co +
+                         WeightCg * error_cg * error_cg);
+  endfunction
+
+  // ===========================================================================
+  // Input and distortion
+  // ===========================================================================
+
+  // A block stays four clocks in the input register, while its distortion
+  // is summed one group of four pixels a clock.
+  localparam int PhaseW = $clog2(Groups);
+
+  typedef logic [GroupDistW-1:0] dist_t;
+
+  logic                  depth10;
+  logic     [ RateW-1:0] rate_now;
+
+  logic                  in_valid;
+  sch_blk_t              in_pix;
+  sch_tag_t              in_tag;
+  logic     [   QpW-1:0] in_qp;
+  logic                  in_offered;
+  logic     [ RateW-1:0] in_rate;
+  logic     [PhaseW-1:0] phase;
+  logic                  last_phase;
+
+  dist_t                 group_dist;
+  dist_t                 dist_acc;
+  dist_t                 dist_total;
+
+  logic                  out_free;
+  logic                  out_load;
+  logic                  in_ready;
+
+  assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
+  assign rate_now = RateW'(rate_index(depth10, cfg.fmt.bpp));
+
+  assign last_phase = phase == PhaseW'(Groups - 1);
+  assign out_free = (!mid.valid || mid.ready) && (!two.valid || two.ready);
+  assign out_load = in_valid && last_phase && out_free;
+  assign in_ready = !in_valid || out_load;
+  assign blk.ready = rst_n && in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      phase    <= '0;
+    end else if (in_ready) begin
+      in_valid <= blk.valid;
+      phase    <= '0;
+    end else if (!last_phase) begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready && blk.valid) begin
+      in_pix     <= blk.pix;
+      in_tag     <= blk.tag;
+      in_qp      <= blk.qp;
+      in_offered <= blk.two;
+      in_rate    <= rate_now;
+    end
+  end
+
+  // The rate only moves the split between kept and dropped bits, so the
+  // errors are selected first and squared once.
+  always_comb begin
+    group_dist = '0;
+    for (int k = 0; k < GroupPixels; k++) begin
+      sch_ycc_t px;
+      error_t   error[Comps];
+      px = in_pix[GroupPixels*phase+k];
+      for (int comp = 0; comp < Comps; comp++) begin
+        case (in_rate)
+          RateW'(0): error[comp] = mid_error(px, comp, 0);
+          RateW'(1): error[comp] = mid_error(px, comp, 1);
+          default:   error[comp] = mid_error(px, comp, 2);
+        endcase
+      end
+      group_dist = group_dist + dist_t'(pixel_dist(error[0], error[1], error[2]));
+    end
+  end
+
+  assign dist_total = dist_acc + group_dist;
+
+  // the last group is added on the way out
+  always_ff @(posedge clk) begin
+    if (in_valid && !last_phase) begin
+      dist_acc <= (phase == '0) ? group_dist : dist_total;
+    end
+  end
+
+  // ===========================================================================
+  // Colors
+  // ===========================================================================
+
+  logic     [BlockPixels-1:0] map_now;
+  logic                       two_now;
+  sch_ycc_t                   second_now;
+
+  // Color 1 is the first pixel that differs from color 0 (pixel 0).
+  always_comb begin
+    logic [BlockPixels-1:0] same_first;
+    logic [BlockPixels-1:0] same_second;
+    logic                   found;
+    same_first = '0;
+    found      = 1'b0;
+    second_now = in_pix[0];
+    for (int i = 0; i < BlockPixels; i++) begin
+      same_first[i] = in_pix[i] == in_pix[0];
+      if (!same_first[i] && !found) begin
+        second_now = in_pix[i];
+        found      = 1'b1;
+      end
+    end
+    for (int i = 0; i < BlockPixels; i++) begin
+      same_second[i] = in_pix[i] == second_now;
+    end
+    map_now = same_second & ~same_first;
+    two_now = found;
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  sch_blk_t                   out_pix;
+  sch_tag_t                   out_tag;
+  logic     [        QpW-1:0] out_qp;
+  logic                       out_offered;
+  logic     [      RateW-1:0] out_rate;
+  dist_t                      out_dist;
+  logic     [BlockPixels-1:0] out_map;
+  logic                       out_two;
+  sch_ycc_t                   out_second;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mid.valid <= 1'b0;
+      two.valid <= 1'b0;
+    end else if (out_load) begin
+      mid.valid <= 1'b1;
+      two.valid <= 1'b1;
+    end else begin
+      if (mid.ready) begin
+        mid.valid <= 1'b0;
+      end
+      if (two.ready) begin
+        two.valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_pix     <= in_pix;
+      out_tag     <= in_tag;
+      out_qp      <= in_qp;
+      out_offered <= in_offered;
+      out_rate    <= in_rate;
+      out_dist    <= dist_total;
+      out_map     <= map_now;
+      out_two     <= two_now;
+      out_second  <= second_now;
+    end
+  end
+
+  // ===========================================================================
+  // Midpoint candidate
+  // ===========================================================================
+
+  sch_code_t mid_code_now;
+  sch_blk_t  mid_recon_now;
+
+  always_comb begin
+    sch_code_t by_rate_code [Rates];
+    sch_blk_t  by_rate_recon[Rates];
+    for (int unsigned rate = 0; rate < Rates; rate++) begin
+      by_rate_code[rate]         = '0;
+      by_rate_code[rate].mode    = ModeMid;
+      by_rate_code[rate].hdr_len = HdrLenW'(MidHeaderBits);
+      for (int comp = 0; comp < Comps; comp++) begin
+        for (int g = 0; g < Groups; g++) begin
+          by_rate_code[rate].comp[comp].len[g] = GroupLenW'(GroupPixels * mid_bits(comp, rate));
+        end
+        for (int i = 0; i < BlockPixels; i++) begin
+          by_rate_code[rate].comp[comp].val[i] = ValW'(mid_code(out_pix[i], comp, rate));
+        end
+      end
+      for (int i = 0; i < BlockPixels; i++) begin
+        by_rate_recon[rate][i] = mid_recon(out_pix[i], rate);
+      end
+    end
+    case (out_rate)
+      RateW'(0): begin
+        mid_code_now  = by_rate_code[0];
+        mid_recon_now = by_rate_recon[0];
+      end
+      RateW'(1): begin
+        mid_code_now  = by_rate_code[1];
+        mid_recon_now = by_rate_recon[1];
+      end
+      default: begin
+        mid_code_now  = by_rate_code[2];
+        mid_recon_now = by_rate_recon[2];
+      end
+    endcase
+  end
+
+  assign mid.tag        = out_tag;
+  assign mid.qp         = out_qp;
+  assign mid.offered    = 1'b1;
+  assign mid.distortion = DistW'(out_dist);
+  assign mid.cost       = CostW'(mid_cost(out_rate));
+  assign mid.code       = mid_code_now;
+  assign mid.recon      = mid_recon_now;
+
+  // ===========================================================================
+  // Flat or two-color candidate
+  // ===========================================================================
+
+  sch_code_t two_code_now;
+
+  always_comb begin
+    logic depth10_out;
+    depth10_out          = out_rate == RateW'(2);
+    two_code_now         = '0;
+    two_code_now.mode    = ModeTwo;
+    two_code_now.two     = out_two;
+    two_code_now.map     = out_map;
+    two_code_now.hdr_len = HdrLenW'(out_two ? TwoHeaderBits : FlatHeaderBits);
+    for (int comp = 0; comp < Comps; comp++) begin
+      two_code_now.comp[comp].val[0] = ValW'(to_unsigned(out_pix[0], comp, depth10_out));
+      if (out_two) begin
+        two_code_now.comp[comp].val[1] = ValW'(to_unsigned(out_second, comp, depth10_out));
+      end
+      two_code_now.comp[comp].len[0] =
+          GroupLenW'((out_two ? 2 : 1) * comp_width(comp, depth10_out));
+    end
+  end
+
+  assign two.tag        = out_tag;
+  assign two.qp         = out_qp;
+  assign two.offered    = out_offered;
+  assign two.distortion = '0;
+  assign two.cost       = CostW'(two_cost(out_rate == RateW'(2), out_two));
+  assign two.code       = two_code_now;
+  assign two.recon      = out_pix;
+
+endmodule
