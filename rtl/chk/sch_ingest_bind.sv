@@ -34,6 +34,7 @@ bind sch_ingest_frame sch_ingest_frame_chk u_sch_ingest_frame_chk (
     .enc_en(ctl.enc_en),
     .idle_like(idle_like),
     .generating(state == Pad || state == Fill || pad_load),
+    .padding_or_filling(state == Pad || state == Fill),
     .held_valid(held_valid),
     .held_pop(held_pop),
     .beat_valid(beat_valid),

@@ -14,6 +14,7 @@ module sch_ingest_frame_chk
     input logic                 enc_en,
     input logic                 idle_like,
     input logic                 generating,
+    input logic                 padding_or_filling,
     input logic                 held_valid,
     input logic                 held_pop,
     input logic                 beat_valid,
@@ -30,6 +31,10 @@ module sch_ingest_frame_chk
   a_generating_closed :
   assert property (@(posedge clk) disable iff (!rst_n) generating |-> !tready)
   else $error("%m: input open while padding or filling");
+
+  a_generating_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) padding_or_filling && !stall |-> beat_valid)
+  else $error("%m: padding or fill missed a clock");
 
   a_sof_outside_frame :
   assert property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tuser[TuserSof] |->
