@@ -200,6 +200,555 @@ Substreams gather(const std::vector<uint8_t>& mem, size_t base,
   return out;
 }
 
+// Slice decoder written separately from the model, straight from the
+// format text, to check the model's decoder block by block.
+struct RefBlock {
+  int mode = 0;
+  int param = 0;
+  int qp = 0;
+  int bits = 0;
+  int rec[3][16] = {};
+};
+
+int floor_div(int64_t a, int64_t b) {
+  int64_t q = a / b;
+  if ((a % b != 0) && ((a < 0) != (b < 0))) --q;
+  return int(q);
+}
+
+class RefDecoder {
+ public:
+  RefDecoder(const SchConfig& cfg, int width, const std::vector<uint8_t>& mem,
+             size_t base)
+      : cfg_(cfg), n_(cfg.depth), width_(width), mem_(mem), base_(base) {
+    budget_ = cfg.slice_w * cfg.slice_h * cfg.bpp;
+    ns_ = budget_ / 48;
+    group_ = 4 * (8 + n_ + 4);
+    tail_ = (20 + 47) + 3 * (group_ + 47) + 47;
+    for (int c = 0; c < 3; ++c) {
+      plane_[c].assign(size_t(width) * cfg.slice_h, 0);
+      low_[c] = c == 0 ? 0 : -((1 << n_) - 1);
+      high_[c] = (1 << n_) - 1;
+      mid_[c] = c == 0 ? 1 << (n_ - 1) : 0;
+    }
+    k_.assign(size_t(width / 8), std::array<int, 12>{});
+  }
+
+  std::vector<RefBlock> run() {
+    std::vector<RefBlock> out;
+    const int per_row = width_ / 8;
+    const int nb = per_row * (cfg_.slice_h / 2);
+    std::vector<int> fullness;
+    int used = 0;
+    for (int b = 0; b < nb; ++b) {
+      RefBlock block;
+      const int row = b / per_row;
+      const int x0 = (b % per_row) * 8;
+      block.qp = cfg_.qp_init;
+      if (b >= 8) {
+        int j = 0;
+        for (int i = 1; i <= 15; ++i)
+          if (fullness[size_t(b - 8)] >= cfg_.th[i]) ++j;
+        block.qp = cfg_.qp[j];
+      }
+      if (block.qp > 2 * n_ - 1) block.qp = 2 * n_ - 1;
+      int s[3];
+      int k[3][4];
+      for (int c = 0; c < 3; ++c) {
+        s[c] = c == 0 ? block.qp / 2 : (block.qp + 1) / 2;
+        for (int g = 0; g < 4; ++g)
+          k[c][g] = row == 0 ? std::max(0, 2 - s[c]) : k_[size_t(x0 / 8)][size_t(4 * c + g)];
+      }
+
+      if (source_) {
+        int src[3][16];
+        for (int c = 0; c < 3; ++c)
+          for (int i = 0; i < 16; ++i)
+            src[c][i] = (*source_)[size_t(c)][size_t(2 * row + i / 8) * width_ + x0 + i % 8];
+        expected_.push_back(decide(src, s, k, block.qp, row, x0, used, b, nb));
+      }
+
+      // Parse
+      int flag = 0;
+      uint32_t map = 0;
+      int value[3][16] = {};
+      for (int step = 0; step < 4; ++step) {
+        for (int sub = step == 0 ? 0 : 1; sub < 4; ++sub)
+          while (fill_[sub] < (sub == 0 ? 20 : group_) && next_ < ns_) {
+            for (int j = 0; j < 48; ++j) stream_[sub].push_back(uint8_t(bit_of(mem_, base_, size_t(48 * next_ + j))));
+            ++next_;
+            fill_[sub] += 48;
+          }
+        size_t start[4];
+        for (int sub = 0; sub < 4; ++sub) start[sub] = pos_[sub];
+        if (step == 0) {
+          const int b0 = bit(0);
+          const int b1 = bit(0);
+          if (b0 == 0) {
+            block.mode = b1 ? SCH_MODE_DPCM : SCH_MODE_TRANSFORM;
+          } else if (b1 == 0) {
+            block.mode = SCH_MODE_BP;
+            block.param = int(field(0, 5)) - 16;
+          } else if (bit(0) == 0) {
+            block.mode = SCH_MODE_MIDPOINT;
+          } else {
+            block.mode = SCH_MODE_FLAT;
+            flag = bit(0);
+            if (flag) map = field(0, 16);
+          }
+        }
+        for (int c = 0; c < 3; ++c) {
+          const int sub = c + 1;
+          if (block.mode == SCH_MODE_MIDPOINT) {
+            for (int j = 0; j < 4; ++j)
+              value[c][4 * step + j] = int(field(sub, midpoint_bits({n_, cfg_.bpp}, c)));
+          } else if (block.mode == SCH_MODE_FLAT) {
+            if (step == 0) {
+              value[c][0] = int(field(sub, comp_width(n_, c)));
+              if (flag) value[c][1] = int(field(sub, comp_width(n_, c)));
+            }
+          } else {
+            for (int j = 0; j < 4; ++j) {
+              int ones = 0;
+              while (ones < 8 && bit(sub)) ++ones;
+              int m = 0;
+              if (ones == 8) {
+                m = int(field(sub, n_ + 4));
+              } else {
+                m = (ones << k[c][step]) + int(field(sub, k[c][step]));
+              }
+              value[c][4 * step + j] = m;
+            }
+          }
+        }
+        for (int sub = step == 0 ? 0 : 1; sub < 4; ++sub) {
+          const int len = int(pos_[sub] - start[sub]);
+          fill_[sub] -= len;
+          block.bits += len;
+        }
+      }
+
+      reconstruct(block.mode, block.param, flag, map, value, s, row, x0, block.rec);
+      if (block.mode == SCH_MODE_DPCM) block.param = dpcm_predictor(row, x0);
+      if (block.mode == SCH_MODE_BP && !cfg_.has_bp)
+        for (int c = 0; c < 3; ++c)
+          for (int i = 0; i < 16; ++i) block.rec[c][i] = mid_[c];
+
+      // Context for the next blocks
+      for (int c = 0; c < 3; ++c)
+        for (int i = 0; i < 16; ++i)
+          plane_[c][size_t(2 * row + i / 8) * width_ + x0 + i % 8] = block.rec[c][i];
+      const bool adaptive = block.mode <= SCH_MODE_BP;
+      for (int c = 0; c < 3; ++c)
+        for (int g = 0; g < 4; ++g) {
+          int next_k = k[c][g];
+          if (adaptive) {
+            const int mean = (value[c][4 * g] + value[c][4 * g + 1] + value[c][4 * g + 2] +
+                              value[c][4 * g + 3]) / 4;
+            int length = 0;
+            while ((mean >> length) > 0) ++length;
+            next_k = std::min(n_ + 3, length);
+          }
+          k_[size_t(x0 / 8)][size_t(4 * c + g)] = next_k;
+        }
+      const int previous = fullness.empty() ? tail_ : fullness.back();
+      fullness.push_back(std::max(-32768, std::min(32767, previous + block.bits - 16 * cfg_.bpp)));
+      used += block.bits;
+      out.push_back(block);
+    }
+    return out;
+  }
+
+  bool overrun() const { return overrun_; }
+
+  // Source planes turn on the decision check
+  void set_source(const std::vector<std::vector<int>>* source) { source_ = source; }
+
+  struct Expected {
+    int mode;
+    int param;
+    int bits;
+  };
+  const std::vector<Expected>& expected() const { return expected_; }
+
+ private:
+  int at(int c, int y, int x) const { return plane_[c][size_t(y) * width_ + x]; }
+
+  int clampc(int c, int64_t v) const {
+    return int(std::max<int64_t>(low_[c], std::min<int64_t>(high_[c], v)));
+  }
+
+  static int level(int m) { return m % 2 == 0 ? m / 2 : -(m + 1) / 2; }
+  static int zigzag(int q) { return q >= 0 ? 2 * q : -2 * q - 1; }
+
+  static int choose(int k, int a, int b, int cc) {
+    switch (k) {
+      case 1: return a;
+      case 2: return b;
+      case 3: return cc;
+      case 4: return a + b - cc;
+      case 5: return a + floor_div(b - cc, 2);
+      case 6: return b + floor_div(a - cc, 2);
+      default: return floor_div(a + b, 2);
+    }
+  }
+
+  int transform_pred(int c, int h, int row, int x0) const {
+    if (row == 0) return mid_[c];
+    int sum = 0;
+    for (int j = 0; j < 4; ++j) sum += at(c, 2 * row - 1, x0 + 4 * h + j);
+    return floor_div(sum + 2, 4);
+  }
+
+  int dpcm_predictor(int row, int x0) const {
+    if (row == 0) return 1;
+    int predictor = 1;
+    long best = -1;
+    for (int k = 1; k <= 7; ++k) {
+      long e = 0;
+      for (int x = x0; x < x0 + 8; ++x) {
+        const int b = at(0, 2 * row - 2, x);
+        const int a = x > 0 ? at(0, 2 * row - 1, x - 1) : b;
+        const int cc = x > 0 ? at(0, 2 * row - 2, x - 1) : b;
+        e += std::abs(clampc(0, choose(k, a, b, cc)) - at(0, 2 * row - 1, x));
+      }
+      if (best < 0 || e < best) {
+        best = e;
+        predictor = k;
+      }
+    }
+    return predictor;
+  }
+
+  // Sample by sample, choosing the levels when src is given
+  void dpcm_run(int predictor, const int s[3], int row, int x0, const int (*src)[16],
+                int value[3][16], int rec[3][16]) const {
+    for (int c = 0; c < 3; ++c)
+      for (int i = 0; i < 16; ++i) {
+        const int line = i / 8;
+        const int x = x0 + i % 8;
+        const int y = 2 * row + line;
+        int b = 0;
+        if (y == 0) b = mid_[c];
+        else b = line == 1 ? rec[c][i - 8] : at(c, y - 1, x);
+        int a = b;
+        int cc = b;
+        if (x > 0) {
+          a = (i % 8 == 0) ? at(c, y, x - 1) : rec[c][i - 1];
+          if (y > 0) cc = line == 1 ? (i % 8 == 0 ? at(c, y - 1, x - 1) : rec[c][i - 9])
+                                    : at(c, y - 1, x - 1);
+        }
+        const int pred = clampc(c, choose(predictor, a, b, cc));
+        if (src) {
+          const int e = src[c][i] - pred;
+          const int half = s[c] > 0 ? 1 << (s[c] - 1) : 0;
+          const int q = (std::abs(e) + half) / (1 << s[c]);
+          value[c][i] = zigzag(e < 0 ? -q : q);
+        }
+        rec[c][i] = clampc(c, pred + int64_t(level(value[c][i])) * (int64_t(1) << s[c]));
+      }
+  }
+
+  void reconstruct(int mode, int param, int flag, uint32_t map, int value[3][16],
+                   const int s[3], int row, int x0, int rec[3][16]) const {
+    if (mode == SCH_MODE_TRANSFORM) {
+      for (int c = 0; c < 3; ++c)
+        for (int h = 0; h < 2; ++h) {
+          const int pred = transform_pred(c, h, row, x0);
+          int64_t a[2][4];
+          for (int f = 0; f < 4; ++f) {
+            const int64_t mf = (f == 0 || f == 2) ? 23170 : 14654;
+            const int64_t sum_part = int64_t(level(value[c][4 * f + h])) * mf * (int64_t(1) << s[c]);
+            const int64_t diff_part = int64_t(level(value[c][4 * f + 2 + h])) * mf * (int64_t(1) << s[c]);
+            a[0][f] = sum_part + diff_part;
+            a[1][f] = sum_part - diff_part;
+          }
+          for (int line = 0; line < 2; ++line) {
+            const int64_t* v = a[line];
+            const int64_t x[4] = {v[0] + 2 * v[1] + v[2] + v[3], v[0] + v[1] - v[2] - 2 * v[3],
+                                  v[0] - v[1] - v[2] + 2 * v[3], v[0] - 2 * v[1] + v[2] - v[3]};
+            for (int j = 0; j < 4; ++j) {
+              const int64_t add = x[j] + 32768;
+              const int64_t shifted = add >= 0 ? add / 65536 : -((-add + 65535) / 65536);
+              rec[c][8 * line + 4 * h + j] = clampc(c, pred + shifted);
+            }
+          }
+        }
+    } else if (mode == SCH_MODE_DPCM) {
+      dpcm_run(dpcm_predictor(row, x0), s, row, x0, nullptr, value, rec);
+    } else if (mode == SCH_MODE_BP) {
+      for (int c = 0; c < 3; ++c)
+        for (int i = 0; i < 16; ++i) {
+          int pred = mid_[c];
+          if (row > 0) {
+            const int x = std::max(0, std::min(width_ - 1, x0 + i % 8 + param));
+            pred = at(c, 2 * row - 2 + i / 8, x);
+          }
+          rec[c][i] = clampc(c, pred + int64_t(level(value[c][i])) * (int64_t(1) << s[c]));
+        }
+    } else if (mode == SCH_MODE_MIDPOINT) {
+      for (int c = 0; c < 3; ++c) {
+        const int sh = comp_width(n_, c) - midpoint_bits({n_, cfg_.bpp}, c);
+        const int offset = c == 0 ? 0 : 1 << n_;
+        for (int i = 0; i < 16; ++i)
+          rec[c][i] = clampc(c, value[c][i] * (1 << sh) + (1 << (sh - 1)) - offset);
+      }
+    } else {
+      for (int c = 0; c < 3; ++c) {
+        const int offset = c == 0 ? 0 : 1 << n_;
+        for (int i = 0; i < 16; ++i) {
+          const int which = flag && ((map >> i) & 1) ? 1 : 0;
+          rec[c][i] = clampc(c, value[c][which] - offset);
+        }
+      }
+    }
+  }
+
+  // Decision of section 6.2 over candidates built here from the source
+  Expected decide(const int src[3][16], const int s[3], const int k[3][4], int qp, int row,
+                  int x0, int used, int b, int nb) const {
+    struct Candidate {
+      bool offered = false;
+      int param = 0;
+      int bits = 0;
+      int64_t dist = 0;
+    } cand[5];
+    unsigned mask = cfg_.mode_mask | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
+    if (!cfg_.has_bp) mask &= ~SCH_MASK_BP;
+    auto rice_bits = [&](const int value[3][16]) {
+      int bits = 0;
+      for (int c = 0; c < 3; ++c)
+        for (int i = 0; i < 16; ++i) {
+          const int kk = k[c][i / 4];
+          const int m = value[c][i];
+          bits += (m >> kk) < 8 ? (m >> kk) + 1 + kk : 8 + n_ + 4;
+        }
+      return bits;
+    };
+    auto distortion = [&](const int rec[3][16]) {
+      int64_t d = 0;
+      for (int i = 0; i < 16; ++i)
+        d += 12 * int64_t(src[0][i] - rec[0][i]) * (src[0][i] - rec[0][i]) +
+             2 * int64_t(src[1][i] - rec[1][i]) * (src[1][i] - rec[1][i]) +
+             3 * int64_t(src[2][i] - rec[2][i]) * (src[2][i] - rec[2][i]);
+      return d;
+    };
+
+    // Flat or two-color
+    std::vector<std::array<int, 3>> colors;
+    for (int i = 0; i < 16; ++i) {
+      const std::array<int, 3> color = {src[0][i], src[1][i], src[2][i]};
+      if (std::find(colors.begin(), colors.end(), color) == colors.end()) colors.push_back(color);
+    }
+    const bool qualifies = colors.size() <= 2;
+    if (qualifies) {
+      cand[0].offered = true;
+      cand[0].bits = colors.size() == 1 ? 3 + 1 + 3 * n_ + 2 : 3 + 1 + 16 + 2 * (3 * n_ + 2);
+    }
+
+    // Transform
+    if (mask & SCH_MASK_TRANSFORM) {
+      int value[3][16];
+      for (int c = 0; c < 3; ++c)
+        for (int h = 0; h < 2; ++h) {
+          const int pred = transform_pred(c, h, row, x0);
+          int64_t t[2][4];
+          for (int line = 0; line < 2; ++line) {
+            int r[4];
+            for (int j = 0; j < 4; ++j) r[j] = src[c][8 * line + 4 * h + j] - pred;
+            t[line][0] = r[0] + r[1] + r[2] + r[3];
+            t[line][1] = 2 * r[0] + r[1] - r[2] - 2 * r[3];
+            t[line][2] = r[0] - r[1] - r[2] + r[3];
+            t[line][3] = r[0] - 2 * r[1] + 2 * r[2] - r[3];
+          }
+          for (int f = 0; f < 4; ++f) {
+            const int64_t mf = (f == 0 || f == 2) ? 23170 : 14654;
+            const int64_t coefficient[2] = {t[0][f] + t[1][f], t[0][f] - t[1][f]};
+            for (int d = 0; d < 2; ++d) {
+              const int64_t magnitude = (std::llabs(coefficient[d]) * mf + 21845 * (int64_t(1) << s[c])) /
+                                        (int64_t(1) << (16 + s[c]));
+              value[c][4 * f + 2 * d + h] = zigzag(int(coefficient[d] < 0 ? -magnitude : magnitude));
+            }
+          }
+        }
+      int rec[3][16];
+      reconstruct(SCH_MODE_TRANSFORM, 0, 0, 0, value, s, row, x0, rec);
+      cand[1] = {true, 0, 2 + rice_bits(value), distortion(rec)};
+    }
+
+    // DPCM
+    if (mask & SCH_MASK_DPCM) {
+      int value[3][16];
+      int rec[3][16];
+      const int predictor = dpcm_predictor(row, x0);
+      dpcm_run(predictor, s, row, x0, src, value, rec);
+      cand[2] = {true, predictor, 2 + rice_bits(value), distortion(rec)};
+    }
+
+    // Block prediction
+    if ((mask & SCH_MASK_BP) && row > 0) {
+      int best = 0;
+      long best_sad = -1;
+      for (int o = -16; o <= 15; ++o) {
+        if (x0 + o < 0 || x0 + o + 7 > width_ - 1) continue;
+        long sad = 0;
+        for (int c = 0; c < 3; ++c)
+          for (int i = 0; i < 16; ++i)
+            sad += std::abs(src[c][i] - at(c, 2 * row - 2 + i / 8, x0 + i % 8 + o));
+        if (best_sad < 0 || sad < best_sad ||
+            (sad == best_sad && (std::abs(o) < std::abs(best) ||
+                                 (std::abs(o) == std::abs(best) && o < best)))) {
+          best_sad = sad;
+          best = o;
+        }
+      }
+      int value[3][16];
+      for (int c = 0; c < 3; ++c)
+        for (int i = 0; i < 16; ++i) {
+          const int e = src[c][i] - at(c, 2 * row - 2 + i / 8, x0 + i % 8 + best);
+          const int half = s[c] > 0 ? 1 << (s[c] - 1) : 0;
+          const int q = (std::abs(e) + half) / (1 << s[c]);
+          value[c][i] = zigzag(e < 0 ? -q : q);
+        }
+      int rec[3][16];
+      reconstruct(SCH_MODE_BP, best, 0, 0, value, s, row, x0, rec);
+      cand[3] = {true, best, 7 + rice_bits(value), distortion(rec)};
+    }
+
+    // Midpoint
+    {
+      int value[3][16];
+      int bits = 3;
+      for (int c = 0; c < 3; ++c) {
+        const int width = midpoint_bits({n_, cfg_.bpp}, c);
+        const int offset = c == 0 ? 0 : 1 << n_;
+        for (int i = 0; i < 16; ++i)
+          value[c][i] = (src[c][i] + offset) / (1 << (comp_width(n_, c) - width));
+        bits += 16 * width;
+      }
+      int rec[3][16];
+      reconstruct(SCH_MODE_MIDPOINT, 0, 0, 0, value, s, row, x0, rec);
+      cand[4] = {true, 0, bits, distortion(rec)};
+    }
+
+    const int rf = std::max(3 + 16 * (midpoint_bits({n_, cfg_.bpp}, 0) +
+                                      midpoint_bits({n_, cfg_.bpp}, 1) +
+                                      midpoint_bits({n_, cfg_.bpp}, 2)),
+                            20 + 2 * (3 * n_ + 2));
+    Expected out = {-1, 0, 0};
+    int chosen = -1;
+    int64_t best_cost = 0;
+    for (int m = 0; m < 5; ++m) {
+      if (!cand[m].offered) continue;
+      if (qualifies && cand[m].dist != 0) continue;
+      if (int64_t(used) + cand[m].bits + int64_t(rf) * (nb - b - 1) + tail_ > budget_) continue;
+      const int64_t cost = 16 * cand[m].dist + int64_t(cfg_.lambda[qp]) * cand[m].bits;
+      if (chosen < 0 || cost < best_cost) {
+        chosen = m;
+        static const int kModeOf[5] = {SCH_MODE_FLAT, SCH_MODE_TRANSFORM, SCH_MODE_DPCM,
+                                       SCH_MODE_BP, SCH_MODE_MIDPOINT};
+        out = {kModeOf[m], cand[m].param, cand[m].bits};
+        best_cost = cost;
+      }
+    }
+    return out;
+  }
+
+  int bit(int sub) {
+    const size_t at = pos_[sub]++;
+    if (at >= stream_[sub].size()) {
+      overrun_ = true;
+      return 0;
+    }
+    return stream_[sub][at];
+  }
+
+  uint32_t field(int sub, int count) {
+    uint32_t v = 0;
+    for (int i = 0; i < count; ++i) v |= uint32_t(bit(sub)) << i;
+    return v;
+  }
+
+  const SchConfig& cfg_;
+  int n_;
+  int width_;
+  const std::vector<uint8_t>& mem_;
+  size_t base_;
+  int budget_ = 0;
+  int ns_ = 0;
+  int group_ = 0;
+  int tail_ = 0;
+  int low_[3];
+  int high_[3];
+  int mid_[3];
+  std::vector<int> plane_[3];
+  std::vector<std::array<int, 12>> k_;
+  const std::vector<std::vector<int>>* source_ = nullptr;
+  std::vector<Expected> expected_;
+  std::vector<uint8_t> stream_[4];
+  size_t pos_[4] = {0, 0, 0, 0};
+  int fill_[4] = {0, 0, 0, 0};
+  int next_ = 0;
+  bool overrun_ = false;
+};
+
+// Compares the model's decoded blocks of every slice with the separate
+// decoder, and returns the number of slices that overran there.
+int compare_reference(const SchConfig& cfg, const std::vector<uint8_t>& mem,
+                      const std::vector<BlockInfo>& decoded, Check& check,
+                      const std::vector<uint32_t>* frame = nullptr) {
+  const int spr = (cfg.frame_w + cfg.slice_w - 1) / cfg.slice_w;
+  const int count = spr * (cfg.frame_h / cfg.slice_h);
+  const int budget = cfg.slice_w * cfg.slice_h * cfg.bpp;
+  const size_t slice_bytes = size_t(16 * ((budget + 127) / 128));
+  size_t index = 0;
+  int overruns = 0;
+  for (int s = 0; s < count; ++s) {
+    const int col = s % spr;
+    const int width = col == spr - 1 ? cfg.frame_w - (spr - 1) * cfg.slice_w : cfg.slice_w;
+    RefDecoder ref(cfg, width, mem, size_t(s) * slice_bytes);
+    std::vector<std::vector<int>> source(3, std::vector<int>(size_t(width) * cfg.slice_h));
+    if (frame) {
+      for (int y = 0; y < cfg.slice_h; ++y)
+        for (int x = 0; x < width; ++x) {
+          int sample[3];
+          source_sample((*frame)[size_t((s / spr) * cfg.slice_h + y) * cfg.frame_w +
+                                 size_t(col * cfg.slice_w + x)],
+                        cfg.depth, sample);
+          for (int c = 0; c < 3; ++c) source[size_t(c)][size_t(y) * width + x] = sample[c];
+        }
+      ref.set_source(&source);
+    }
+    const std::vector<RefBlock> blocks = ref.run();
+    if (frame) {
+      const auto& expected = ref.expected();
+      for (size_t b = 0; b < blocks.size(); ++b)
+        if (!check.expect(expected[b].mode == blocks[b].mode && expected[b].param == blocks[b].param &&
+                              expected[b].bits == blocks[b].bits,
+                          text("slice %d block %zu: decision gives mode %d param %d bits %d, "
+                               "stream has mode %d param %d bits %d",
+                               s, b, expected[b].mode, expected[b].param, expected[b].bits,
+                               blocks[b].mode, blocks[b].param, blocks[b].bits)))
+          break;
+    }
+    overruns += ref.overrun();
+    for (const RefBlock& block : blocks) {
+      if (!check.expect(index < decoded.size(), "model decoded fewer blocks")) return overruns;
+      const BlockInfo& info = decoded[index++];
+      bool same = info.slice == s && info.mode == block.mode && info.bits == block.bits &&
+                  info.qp_rc == block.qp && info.param == block.param;
+      for (int i = 0; i < 16; ++i) same &= info.recon[i] == sch_pack_ycocg(block.rec[0][i], block.rec[1][i], block.rec[2][i]);
+      if (!check.expect(same, text("slice %d block %d: separate decoder gives mode %d bits %d "
+                                   "QP %d, model mode %d bits %d QP %d",
+                                   s, info.n, block.mode, block.bits, block.qp, info.mode,
+                                   info.bits, info.qp_rc)))
+        return overruns;
+    }
+  }
+  check.expect(index == decoded.size(), "model decoded more blocks");
+  return overruns;
+}
+
 // =============================================================================
 // Images
 // =============================================================================
@@ -434,6 +983,31 @@ Run check_frame(const SchConfig& cfg, const Frame& frame, const std::string& lab
         check.expect(a[0] == r[0] && a[1] == r[1] && a[2] == r[2],
                      text("slice %d block %d qualifies but is not exact", e.slice, e.n));
       }
+    }
+  }
+
+  // Separate decoder and the budget rule per block
+  check.expect(compare_reference(cfg, run.mem, run.dec, check, &frame.pixels) == 0,
+               "separate decoder overran");
+  {
+    long used = 0;
+    int slice = -1;
+    for (const BlockInfo& block : run.enc) {
+      if (block.slice != slice) {
+        slice = block.slice;
+        used = 0;
+      }
+      const int col = slice % spr;
+      const int width = col == spr - 1 ? cfg.frame_w - (spr - 1) * cfg.slice_w : cfg.slice_w;
+      const int nb = (width / 8) * (cfg.slice_h / 2);
+      const int tail = 67 + 3 * (4 * (12 + cfg.depth) + 47) + 47;
+      const int rf = std::max(3 + 16 * (midpoint_bits(rate, 0) + midpoint_bits(rate, 1) +
+                                        midpoint_bits(rate, 2)),
+                              20 + 2 * (3 * cfg.depth + 2));
+      check.expect(used + block.bits + long(rf) * (nb - block.n - 1) + tail <=
+                       long(cfg.slice_w) * cfg.slice_h * cfg.bpp,
+                   text("slice %d block %d breaks the budget rule", slice, block.n));
+      used += block.bits;
     }
   }
 
@@ -1050,6 +1624,10 @@ void test_corrupt() {
       for (uint32_t pixel : out)
         for (int c = 0; c < 3; ++c) in_range &= int((pixel >> (10 * c)) & 0x3FF) <= high;
       check.expect(in_range, text("round %d: pixel out of range", round));
+      const int ref_overruns = compare_reference(cfg, mem, blocks, check);
+      check.expect((ref_overruns > 0) == overrun,
+                   text("round %d: overrun %d, separate decoder %d slices", round, overrun,
+                        ref_overruns));
 
       // A slice that parsed more bits than its slots hold must report it
       std::vector<long> parsed(size_t(sch_spr(cfg) * sch_sr(cfg)), 0);
