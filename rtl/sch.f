@@ -15,3 +15,33 @@ rtl/sch_wr_if.sv
 rtl/sch_rd_if.sv
 rtl/sch_dblk_if.sv
 rtl/sch_pix_if.sv
+rtl/sch_regs_pkg.sv
+rtl/sch_regs_apb.sv
+rtl/sch_regs_cfg.sv
+rtl/sch_regs_ctl.sv
+rtl/sch_regs.sv
+rtl/sch_ingest_pkg.sv
+rtl/sch_ingest_geom.sv
+rtl/sch_ingest_frame.sv
+rtl/sch_ingest_lbuf.sv
+rtl/sch_ingest_blocks.sv
+rtl/sch_ingest.sv
+rtl/sch_ev_mp.sv
+rtl/sch_decide.sv
+rtl/sch_ent_enc.sv
+rtl/sch_fm_agent_rows.sv
+rtl/sch_fm_agent_burst.sv
+rtl/sch_fm_agent_wr.sv
+rtl/sch_fm_agent_rd.sv
+rtl/sch_fm_agent.sv
+rtl/sch_dec_parse_pkg.sv
+rtl/sch_dec_parse_fetch.sv
+rtl/sch_dec_parse_buffer.sv
+rtl/sch_dec_parse_seq.sv
+rtl/sch_dec_parse_demux.sv
+rtl/sch_dec_parse_step.sv
+rtl/sch_dec_parse_header.sv
+rtl/sch_dec_parse_group.sv
+rtl/sch_dec_parse.sv
+rtl/sch_dec_recon.sv
+rtl/sch_dec_out.sv

@@ -10,6 +10,7 @@ interface sch_ctl_if ();
   logic cfg_ok;
   logic partial_ok;
   logic sof_take;
+  logic sof_pending;
 
   // Ingest events
   logic in_drop;
@@ -38,6 +39,7 @@ interface sch_ctl_if ();
       output cfg_ok,
       output partial_ok,
       input sof_take,
+      input sof_pending,
       input in_drop,
       input line_short,
       input line_long,
@@ -61,6 +63,7 @@ interface sch_ctl_if ();
       input cfg_ok,
       input partial_ok,
       output sof_take,
+      output sof_pending,
       output in_drop,
       output line_short,
       output line_long,

@@ -38,6 +38,15 @@ module sch_dec_recon
     return kept | (CW'(1) << (shift - 1'b1));
   endfunction
 
+  // A chroma colour of unsigned zero lies one below the range; only corrupted
+  // data carries it, and it is clamped like every other reconstruction.
+  function automatic logic [CW-1:0] color_sample(logic [CW-1:0] value, int comp);
+    logic [CW-1:0] sample;
+    sample = value;
+    if (comp != 0 && sample == '0) sample = CW'(1);
+    return sample;
+  endfunction
+
   sch_blk_t block_pix;
   logic     bp_refused;
 
@@ -62,7 +71,9 @@ module sch_dec_recon
           block_pix[i] = from_unsigned(
             block_pix[i],
             comp,
-            CW'(blk.code.comp[comp].val[(blk.code.two&&blk.code.map[i])?1 : 0]),
+            color_sample(
+              blk.code.comp[comp].val[(blk.code.two&&blk.code.map[i])?1 : 0][CW-1:0], comp
+            ),
             depth10
           );
         end

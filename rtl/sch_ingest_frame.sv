@@ -232,6 +232,7 @@ module sch_ingest_frame
 
   assign s_axis.tready = tready;
   assign ctl.sof_take = take;
+  assign ctl.sof_pending = port_sof && ctl.enc_en;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

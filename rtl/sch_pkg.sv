@@ -59,7 +59,6 @@ package sch_pkg;
   localparam int GroupLenW = 7;
   localparam int CostW = 11;
   localparam int DistW = 32;
-  localparam int RcDelay = 8;
 
   typedef enum logic [2:0] {
     ModeXform = 3'd0,

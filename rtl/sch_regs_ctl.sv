@@ -139,9 +139,10 @@ module sch_regs_ctl
   // ===========================================================================
 
   // The decoder must not start in the clock that a format-changing frame is
-  // taken, so it yields while such a take is allowed.
+  // taken, so it yields while such a frame's SOF waits at the input and the
+  // take is allowed.
   assign ctl.dec_start_allow = dec_en && !dec_busy && !fmt_hold
-      && !(ctl.sof_allow && format_change);
+      && !(ctl.sof_allow && format_change && ctl.sof_pending);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

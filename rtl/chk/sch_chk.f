@@ -1,3 +1,26 @@
 rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_fifo_chk.sv
+rtl/chk/sch_dec_out_chk.sv
+rtl/chk/sch_dec_parse_chk.sv
+rtl/chk/sch_dec_parse_step_chk.sv
+rtl/chk/sch_dec_parse_window_chk.sv
+rtl/chk/sch_dec_recon_chk.sv
+rtl/chk/sch_decide_chk.sv
+rtl/chk/sch_ent_enc_chk.sv
+rtl/chk/sch_ev_mp_chk.sv
+rtl/chk/sch_fm_agent_chk.sv
+rtl/chk/sch_ingest_blocks_chk.sv
+rtl/chk/sch_ingest_chk.sv
+rtl/chk/sch_ingest_frame_chk.sv
+rtl/chk/sch_ingest_lbuf_chk.sv
+rtl/chk/sch_regs_chk.sv
+rtl/chk/sch_dec_out_bind.sv
+rtl/chk/sch_dec_parse_bind.sv
+rtl/chk/sch_dec_recon_bind.sv
+rtl/chk/sch_decide_bind.sv
+rtl/chk/sch_ent_enc_bind.sv
+rtl/chk/sch_ev_mp_bind.sv
+rtl/chk/sch_fm_agent_bind.sv
+rtl/chk/sch_ingest_bind.sv
+rtl/chk/sch_regs_bind.sv

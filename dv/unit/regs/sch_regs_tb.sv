@@ -344,6 +344,7 @@ module sch_regs_tb #(
   int                  first_cycle_reads = 0;
   logic         [12:0] event_request = '0;
   bit                  take_request = 1'b0;
+  bit                  sof_waiting = 1'b0;
   bit                  start_request = 1'b0;
   bit                  random_units = 1'b0;
   int                  takes = 0;
@@ -434,6 +435,7 @@ module sch_regs_tb #(
     events = event_request;
     event_request = '0;
     ctl.sof_take = take_request;
+    ctl.sof_pending = sof_waiting || take_request;
     ctl.dec_frame_start = start_request;
     take_request = 1'b0;
     start_request = 1'b0;
@@ -449,7 +451,10 @@ module sch_regs_tb #(
       if (dec_busy_m && chance(4)) begin
         events[EVENT_DEC_DONE] = 1'b1;
       end
-      ctl.sof_take = ctl.sof_allow && chance(30);
+      // let dec_start_allow follow the new sof_pending before it is sampled
+      ctl.sof_pending = chance(50);
+      #1;
+      ctl.sof_take = ctl.sof_allow && ctl.sof_pending && chance(30);
       ctl.dec_frame_start = ctl.dec_start_allow && chance(30);
     end
     drive_events(events);
@@ -583,7 +588,7 @@ module sch_regs_tb #(
       fail("sof_allow low although the encoder may take a frame");
     end
     expected_start_allow = ctrl_m[1] && !dec_busy_m && !fmt_hold_m
-        && !(ctl.sof_allow && format_change);
+        && !(ctl.sof_allow && format_change && ctl.sof_pending);
     if (ctl.dec_start_allow !== expected_start_allow) begin
       fail($sformatf("dec_start_allow %b, expected %b", ctl.dec_start_allow, expected_start_allow));
     end
@@ -1140,10 +1145,22 @@ module sch_regs_tb #(
     status_is("decoder running, change waiting", 4'b0110);
     pulse(EVENT_DEC_DONE);
     @(posedge clk);
+    if (ctl.sof_allow !== 1'b1 || ctl.dec_start_allow !== 1'b1) begin
+      fail("with no SOF waiting the decoder does not go on with the old set");
+    end
+    start_decoder();
+    sof_waiting = 1'b1;
+    @(posedge clk);
+    if (ctl.sof_allow !== 1'b0) begin
+      fail("sof_allow with a format change while the decoder runs");
+    end
+    pulse(EVENT_DEC_DONE);
+    @(posedge clk);
     if (ctl.sof_allow !== 1'b1 || ctl.dec_start_allow !== 1'b0) begin
-      fail("after the decoder frame the change is not offered first");
+      fail("after the decoder frame the waiting change is not offered first");
     end
     take_frame();
+    sof_waiting = 1'b0;
     status_is("format change taken", 4'b1101);
     repeat (5) @(posedge clk);
     if (ctl.dec_start_allow !== 1'b0) begin
@@ -1300,6 +1317,7 @@ module sch_regs_tb #(
     apb.pprot   = '0;
     drive_events('0);
     ctl.sof_take        = 1'b0;
+    ctl.sof_pending     = 1'b0;
     ctl.dec_frame_start = 1'b0;
     reset_model();
 
