@@ -2024,12 +2024,44 @@ void test_choices() {
 
 // Rate control recomputed from the block costs
 void test_rate_control() {
-  Check check("rate-control QP follows the fullness with delay 8");
-  for (const Rate& rate : kRates) {
-    SchConfig cfg = make_config(rate, 480, 216, 240, 108);
-    for (int i = 0; i < 16; ++i) cfg.qp[i] = uint8_t(i * 2 > 31 ? 31 : i * 2);
-    const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kMixed, 15);
-    const Run run = check_frame(cfg, frame, text("rate control frame, %d bpp", rate.bpp));
+  struct Scenario {
+    const char* name;
+    Rate rate;
+    int frame_w;
+    int frame_h;
+    int slice_w;
+    int slice_h;
+  };
+  const Scenario scenarios[] = {
+      {"mixed frame, 6 bpp", kRates[0], 480, 216, 240, 108},
+      {"mixed frame, 8 bpp", kRates[1], 480, 216, 240, 108},
+      {"mixed frame, 10 bpp", kRates[2], 480, 216, 240, 108},
+      {"flat top reaching the lower clamp, 8 bpp", kRates[1], 480, 108, 480, 108},
+      {"noise at QP 0 reaching the upper clamp, 10 bpp", kRates[2], 480, 108, 480, 108},
+  };
+  for (const Scenario& scenario : scenarios) {
+    const Rate rate = scenario.rate;
+    SchConfig cfg = make_config(rate, scenario.frame_w, scenario.frame_h, scenario.slice_w,
+                                scenario.slice_h);
+    Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kMixed, 15);
+    int lowest = 0;
+    int highest = 0;
+    if (&scenario == &scenarios[3]) {
+      const Frame photo = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kPhoto, 15);
+      for (size_t i = 0; i < frame.pixels.size(); ++i)
+        frame.pixels[i] = i < frame.pixels.size() * 2 / 3 ? pack_rgb(40, 80, 120) : photo.pixels[i];
+    } else if (&scenario == &scenarios[4]) {
+      frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kNoise, 15);
+      // QP 0 below the upper clamp and QP 5 only at it
+      for (int i = 1; i < 16; ++i) cfg.th[i] = 32767;
+      for (auto& qp : cfg.qp) qp = 0;
+      cfg.qp[15] = 5;
+      cfg.qp_init = 0;
+    } else {
+      for (int i = 0; i < 16; ++i) cfg.qp[i] = uint8_t(i * 2 > 31 ? 31 : i * 2);
+    }
+    const Run run = check_frame(cfg, frame, text("rate control, %s", scenario.name));
+    Check check(text("rate-control QP follows the fullness with delay 8, %s", scenario.name));
     const int qp_max = 2 * rate.depth - 1;
     std::vector<int> fullness;
     int slice = -1;
@@ -2049,8 +2081,15 @@ void test_rate_control() {
                         block.qp_rc, expected));
       const int previous = fullness.empty() ? 67 + 3 * (4 * (12 + rate.depth) + 47) + 47
                                             : fullness.back();
-      fullness.push_back(std::max(-32768, std::min(32767, previous + block.bits - 16 * rate.bpp)));
+      const int next = previous + block.bits - 16 * rate.bpp;
+      lowest = std::min(lowest, next);
+      highest = std::max(highest, next);
+      fullness.push_back(std::max(-32768, std::min(32767, next)));
     }
+    if (&scenario == &scenarios[3])
+      check.expect(lowest < -32768, text("fullness only fell to %d", lowest));
+    if (&scenario == &scenarios[4])
+      check.expect(highest > 32767, text("fullness only rose to %d", highest));
   }
 }
 

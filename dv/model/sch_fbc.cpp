@@ -4,7 +4,7 @@
 
 #include <algorithm>
 #include <cctype>
-#include <chrono>
+#include <ctime>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -243,7 +243,7 @@ void print_stats(const SchConfig& cfg, const std::vector<BlockInfo>& blocks,
     qp += block.qp_rc;
   }
   const double total = blocks.empty() ? 1.0 : double(blocks.size());
-  std::fprintf(stderr, "blocks %zu  bits/pixel %.3f  mean QP %.2f  encode %.3f s\n",
+  std::fprintf(stderr, "blocks %zu  bits/pixel %.3f  mean QP %.2f  encode %.3f s CPU\n",
                blocks.size(), bits / total / 16.0, qp / total, seconds);
   for (int m = 0; m < 5; ++m)
     std::fprintf(stderr, "  %-9s %6.2f %%\n", names[m], 100.0 * count[m] / total);
@@ -339,16 +339,14 @@ int main(int argc, char** argv) {
       return 1;
     }
   } else {
-    const auto start = std::chrono::steady_clock::now();
+    const std::clock_t start = std::clock();
     try {
       sch_encode(cfg, image.pixels, mem, &blocks);
     } catch (const std::exception& failure) {
       std::cerr << "sch_fbc: " << failure.what() << "\n";
       return 1;
     }
-    const double seconds =
-        std::chrono::duration<double>(std::chrono::steady_clock::now() - start)
-            .count();
+    const double seconds = double(std::clock() - start) / CLOCKS_PER_SEC;
     if (stats) print_stats(cfg, blocks, seconds);
     if (command == "encode") {
       if (!write_file(files[1], mem)) {

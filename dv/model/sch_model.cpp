@@ -642,14 +642,18 @@ namespace {
 // Encoder
 // -----------------------------------------------------------------------------
 
+// Each component sum stays below 2^31 at 10 bits.
 int64_t distortion(const int src[3][16], const int rec[3][16]) {
   static const int weight[3] = {12, 2, 3};
   int64_t sum = 0;
-  for (int c = 0; c < 3; ++c)
+  for (int c = 0; c < 3; ++c) {
+    int part = 0;
     for (int i = 0; i < 16; ++i) {
-      const int64_t e = src[c][i] - rec[c][i];
-      sum += weight[c] * e * e;
+      const int e = src[c][i] - rec[c][i];
+      part += e * e;
     }
+    sum += int64_t(weight[c]) * part;
+  }
   return sum;
 }
 
