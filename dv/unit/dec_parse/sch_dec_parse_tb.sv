@@ -539,6 +539,16 @@ module sch_dec_parse_tb #(
     return value;
   endfunction
 
+  function automatic int clamp_component(int comp, int value);
+    int low;
+    int high;
+    low  = comp == 0 ? 0 : 1 - (1 << N);
+    high = (1 << N) - 1;
+    if (value < low) return low;
+    if (value > high) return high;
+    return value;
+  endfunction
+
   function automatic expect_t rebuild(expect_t entry);
     for (int i = 0; i < 16; i++) begin
       int sample[3];
@@ -551,7 +561,7 @@ module sch_dec_parse_tb #(
           ModeTwo: u = entry.code.val[comp][(entry.code.two&&entry.code.map[i])?1 : 0];
           default: u = comp == 0 ? 1 << (N - 1) : 1 << N;
         endcase
-        sample[comp] = comp == 0 ? u : u - (1 << N);
+        sample[comp] = clamp_component(comp, comp == 0 ? u : u - (1 << N));
       end
       entry.y[i]  = sample[0];
       entry.co[i] = sample[1];
@@ -1120,8 +1130,9 @@ module sch_dec_parse_tb #(
     if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
     if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
     if (errors == 0) begin
-      $display("PASS sch_dec_parse_tb: %0d frames, %0d blocks, %0d reads, %0d overrun steps, %0d slices cut",
-               frames_checked, blocks_total, commands, overruns_total, slices_cut);
+      $display(
+          "PASS sch_dec_parse_tb: %0d frames, %0d blocks, %0d reads, %0d overrun steps, %0d slices cut",
+          frames_checked, blocks_total, commands, overruns_total, slices_cut);
     end else begin
       $display("FAIL sch_dec_parse_tb: %0d errors", errors);
     end
