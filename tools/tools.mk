@@ -38,3 +38,9 @@ elab_cmd = $(SYNTH_TOOL) lint --top $(2) --rules chip --no-latches \
 
 tool_versions = for tool in $(SIM_TOOL) $(SYNTH_TOOL) $(PNR_TOOL) $(EQUIV_TOOL); do \
   $$tool --version; done
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+
+include $(dir $(lastword $(MAKEFILE_LIST)))synth.mk
