@@ -12,10 +12,12 @@ EQUIV_TOOL ?= eqcheck
 # =============================================================================
 
 # $(call sim_cmd,FILE_LIST,TOP,SEED,PARAMETERS,RANDOM_START_MODULE)
-# Runs with assertions on and exits non-zero on $error, $fatal or a failed
+# Runs with assertions on, keeps its build in the build folder, and exits
+# non-zero on $error, $fatal or a failed
 # assertion. With RANDOM_START_MODULE set, every instance of that module starts
 # from a two-state random state drawn from SEED; elsewhere values start at x.
 sim_cmd = $(SIM_TOOL) sim -f $(1) --top $(2) --seed $(3) +seed=$(3) \
+  --cache $(BUILD)/sim-cache/$(2)-$(3) \
   $(addprefix -G,$(4)) \
   $(if $(strip $(5)),--two-state=random:$(3) --two-state-module $(strip $(5)))
 
