@@ -1,0 +1,329 @@
+.. =============================================================================
+.. testplan.rst : top-level test plan of Schorl-FBC
+.. =============================================================================
+
+######################
+Schorl-FBC Test Plan
+######################
+
+The top-level testbench drives ``sch_top`` through its ports only and
+compares everything the block produces with the reference model of the slice
+format. Frame memory, the panel and the pixel source are C++ models called
+every clock through DPI-C. Every scenario runs in the simulator twice, once
+from unknown values and once with ``sch_top`` started from a random
+two-state value, and one scenario is built and run in Verilator. The unit
+tests of the separate blocks are not part of this plan.
+
+1 Testbench
+===========
+
+1.1 Structure
+-------------
+
+The testbench consists of the parts listed in the following table. All files
+are in ``dv/tb``.
+
+=========================  ==================================================
+File                       Content
+=========================  ==================================================
+``tb.sv``                  top ``tb``: clock, reset, the design instance,
+                           per-clock model calls, reconstruction monitors,
+                           APB driver tasks, watchdog
+``sch_tb_tests.svh``       test sequences, included in ``tb``
+``sch_tb_regs_pkg.sv``     register map of the interface datasheet, section 4
+``sch_tb_dpi_pkg.sv``      imports of the C++ harness
+``sch_tb_port_chk.sv``     port protocol assertions, bound into ``sch_top``
+``sch_tb_axi.cpp``         frame memory and AXI4 slave
+``sch_tb_video.cpp``       test images, pixel source and panel
+``sch_tb_score.cpp``       scoreboards, reference model calls, report
+``tb.f``, ``test.mk``      file list and make fragment
+=========================  ==================================================
+
+The scenario is chosen by the string parameter ``TEST`` and the seed by
+``+seed``. The reference model is linked from its sources, without its test
+and tool mains.
+
+1.2 Frame memory
+----------------
+
+The frame memory is a sparse byte array behind an AXI4 slave. A page is
+filled with a pattern derived from its address when it is first touched, so a
+byte that the design should have written but did not cannot match the model
+by accident. The slave answers every burst 40 clocks after its last write
+beat or after its read address. Random extra latency per channel, ready gaps
+on AW, W and AR, and valid gaps on B and R can be switched on. Write data is
+stored byte by byte as ``WSTRB`` enables it, also when the response carries
+an error.
+
+Errors are injected in two ways. A queue of responses is applied to the next
+write bursts in order (SLVERR or DECERR). A poisoned 16-byte address returns
+SLVERR or DECERR with junk data on every read, and the decoder scoreboard
+expects the decoding of memory with that junk in place.
+
+The slave checks the rules of the interface datasheet, section 2, which are
+listed in the following table. A violation fails the test.
+
+=============================================  ================================
+Rule                                           Checked at
+=============================================  ================================
+Write ID 0, read ID 1                          every AW and AR handshake
+INCR bursts of 16-byte beats, 1 to 16 beats    every AW and AR handshake
+Address 16-byte aligned, no 4 KB crossing      every AW and AR handshake
+At most 8 write and 8 read bursts open         every AW and AR handshake
+No write beat before its address               every clock with ``wvalid``
+``wlast`` exactly on the last beat             every W handshake
+Writes only inside the slice regions of        every AW handshake
+frames sent since the test last reset this
+Reads only inside the slice regions of the     every AR handshake
+expected decoded frames
+=============================================  ================================
+
+1.3 Pixel source
+----------------
+
+The source sends frames of four pixels per beat with SOF and EOL. Images come
+from the test image generator at 256 by 64 pixels, tiled over other sizes and
+scaled to the depth, or from the patterns listed in the following table. In
+8-bit mode the two upper bits of every field carry random values, which the
+design must ignore.
+
+================  =============================================================
+Pattern           Content
+================  =============================================================
+``noise``         every sample uniform over its full range
+``extremes``      every sample 0 or the largest code
+``flat``          one colour
+``flatblocks``    one random colour per 8x2 block
+``twoblocks``     two random colours per 8x2 block
+``ramps``         red across, green down, blue diagonal
+``mixed``         pairs of lines with noise, flat colour, two colours and ramps
+================  =============================================================
+
+Random input gaps and the framing faults of the interface datasheet, section
+3.2, are applied on request. The source builds the image that the encoder
+should see after the repair, and the model encodes that image. The faults are
+listed in the following table.
+
+=====================  ===============================  ===============
+Fault                  Expected repair                  Status bit
+=====================  ===============================  ===============
+Beats ahead of SOF     dropped                          IN_DROP
+Beats after the last   dropped                          IN_DROP
+line
+Short line             rest repeats the last pixel of   LINE_SHORT
+                       the EOL beat
+SOF and EOL on the     first line short, as above       LINE_SHORT
+first beat
+Long line              extra beats dropped up to and    LINE_LONG
+                       including EOL
+Early SOF, at a line   rest of the frame black, next    SOF_EARLY
+start or inside a      frame starts on the SOF beat
+line
+=====================  ===============================  ===============
+
+1.4 Panel
+---------
+
+The panel drives ``m_axis_tready`` with line and frame blanking and random
+gaps on request. It assembles frames from SOF and EOL and fails on a SOF
+inside a frame, a beat outside a frame, unequal line lengths or a line over
+1,920 pixels. A frame is complete when its size matches an expected decoded
+frame, and it is then compared as described in section 1.5.
+
+1.5 Scoreboards
+---------------
+
+The checks are listed in the following table. The model runs with the mode
+mask {midpoint, flat/two-color}, which holds the candidates the present
+encoder offers.
+
+====================  ==========================================  ===============
+Check                 Compared with                               When
+====================  ==========================================  ===============
+Slice regions         every byte of every slice region the        after ENC_DONE
+                      frame writes, pad bytes included, against
+                      the model's encoding of the repaired input
+Encoder               mode, block QP and 16 YCoCg samples of      every pulse of
+reconstruction        each block against the model, each block    ``enc_rec``
+                      once per frame
+Error bound           every sample of every encoder block         every pulse of
+                      against its source sample, with the bound   ``enc_rec``
+                      of the block's mode and block QP (slice
+                      format, section 3.9), flat and two-color
+                      exact
+Decoded frames        the model's decoding of frame memory as     each complete
+                      the decoder reads it, every slice row       output frame
+                      equal to one expected frame throughout
+Decoder               each block equal to one expected frame,     every pulse of
+reconstruction        consistently within its slice, the frame    ``dec_rec``
+                      closing at its block count
+Registers             values read over APB against expected       each access
+                      values, pslverr and prdata of every access
+====================  ==========================================  ===============
+
+An expected decoded frame is added before the decoder may read the data. For
+a frame still to be encoded, the expected frame is built from the model's
+encoding of the slices that frame will write. The newest expected frame is
+tracked, so a test can require that the last decoded frame shows the newest
+memory contents throughout.
+
+Every check is counted, and the counts are printed at the end of a test. A
+test that counted no check fails.
+
+1.6 Assertions and watchdog
+---------------------------
+
+The assertions are listed in the following table. The reset assertion is in
+``tb`` and the others are bound into ``sch_top``.
+
+=======================  ======================================================
+Assertion                Property
+=======================  ======================================================
+Quiet in reset           from the second clock of a reset, every valid and ready
+                         output, ``pready`` and ``irq`` are low
+Known outputs            out of reset, no valid, ready or ``irq`` output is
+                         unknown, nor ``prdata`` and ``pslverr`` during an access
+``pready``               high whenever ``rst_n`` is high
+Valid held               AW, W, AR and ``m_axis`` keep valid and payload until
+                         ready
+Known payload            no payload bit is unknown while its valid is high
+=======================  ======================================================
+
+The first clock of a reset is excluded, because the block resets on the first
+edge with ``rst_n`` low and the memory model resets on the same edge. The
+watchdog ends a test after 3,000,000 clocks, or after the limit of a
+throughput test, and names what the test was waiting for. Every wait on a
+register has its own limit as well.
+
+1.7 Runs
+--------
+
+Every scenario runs twice in the simulator: ``tb_<name>`` from unknown
+values and ``tb_<name>_rs`` with every ``sch_top`` instance started from a
+random two-state value drawn from a second seed. ``tb_rate8_verilator``
+builds the testbench in Verilator and runs the ``rate8`` scenario. Long runs
+join the set with ``TB_LONG=1``. The test image set is written at 256 by 64
+pixels to the build folder by the first test that needs it.
+
+2 Tests
+=======
+
+Frames are 256 by 64 pixels unless stated. Every test that encodes checks the
+slice regions, the encoder reconstruction and the error bound, and every test
+that decodes checks the decoded frames and the decoder reconstruction, as in
+section 1.5. The tests are listed in the following table, with the section of
+the interface datasheet (I) or slice format (F), or the design review finding,
+that each covers.
+
+=======================  ===================================================  ============
+Test                     Stimulus and specific checks                         Covers
+=======================  ===================================================  ============
+regs                     reset value of every register and of unmapped        I 1.5, I 4,
+                         words, read-write fields with ones, zeros and        I 3.7
+                         random values, byte strobes, ignored address bits,
+                         read-only registers, pslverr, CTRL and COMMIT,
+                         CFG_OK, W1C and ``irq``, reset restoring the map
+cfg_check                CFG_OK at and below the smallest SLICE_H of every    I 3.6, F 6.1,
+                         rate for widths 64 to 1920, and each further         R3
+                         legality rule, also against the model
+rate6, rate8, rate10     each rate with four images, random QP_INIT           F 1.2
+slices                   1, 2, 3, 4, 15, 29 and 30 slices per row, a base     I 2.2, F 2.1
+                         that wraps at 2^32
+last_slice               last slices of 8 to 56 pixels, a slice wider than    F 2.1, R3,
+                         the frame                                            R10
+min_slice                the smallest legal slice of every rate, then a       I 3.6, R3
+                         refused geometry (CFG_REFUSED, no write, input
+                         dropped), a legal frame after it, and a refused
+                         COMMIT that leaves the committed set
+flat_two                 flat and two-color images at every rate, every       F 3.8
+                         block coded flat/two-color and exact
+noise                    full-scale noise at every rate, every block that     F 3.7, S5
+                         does not qualify for two-color coded as midpoint
+extremes                 10-bit samples 0 and 1,023, and colour bars          F 1.1
+framing                  every fault of section 1.3 with its status bit and   I 3.2, I 4.4
+                         ``irq``, the cut frame and the next one checked
+axi_errors               SLVERR and DECERR on write responses and on read     I 2.3
+                         beats, sticky bits, counters and their clear,
+                         traffic afterwards
+gaps                     input gaps, output gaps and blanking, random memory  I 3.1, I 3.3
+                         latency and ready gaps
+reset                    reset while the encoder writes and while the         I 3.7
+                         decoder reads, an APB read of ID and a stream beat
+                         in the first clock after reset
+partial                  a two by two window, a refused window in another     I 3.4, I 3.5,
+                         format set, and one slice written while the decoder  R4, R5, S3
+                         runs, every slice row wholly old or new and the
+                         last frame new
+format_change            a full frame in a new format set while the decoder   I 3.5, S1
+                         runs, FMT_HOLD seen, every frame wholly old or new
+decode_full              memory filled by the model with every mode, then     I 4.2, F 3
+                         COMMIT and decoding
+bp_unsupported           the same in the build without block prediction,      I 3.8
+                         BP_UNSUPPORTED
+no10                     a 10-bit frame refused in the build without 10-bit   I 3.6, I 3.8
+                         samples, 8-bit frames after it
+random_1 to random_3     six random legal configurations each, random gaps    I 3, F 2
+                         and latency
+throughput_480           1920x1080, 480x108 slices, 8 bpp, pixels per clock   I 3.1
+                         of both directions
+full_mask                rate8 with the model's full mode mask                F 6.2
+rate8_verilator          rate8 in Verilator                                   build
+throughput_64            1920x1080, 64x4 slices at 10 bpp (long run)          R6
+throughput_flat          1920x1080 flat frame (long run)                      S4
+=======================  ===================================================  ============
+
+The builds without 10-bit samples and without block prediction also run
+``regs``, and the latter ``rate8`` too. ``full_mask`` fails until the encoder
+offers transform, DPCM and block prediction and is listed as a known issue.
+
+A throughput test measures the clocks from the first to the last beat of a
+full frame in each direction, with no input gaps, no blanking and memory
+answering in 40 clocks. It prints the figure in pixels per clock and passes
+only when the frame has no stall, which is four pixels per clock.
+
+3 Cover Points
+==============
+
+The cover points that the tests aim at are listed in the following table.
+The stimulus is built to reach them, but whether each is reached is not yet
+counted, since coverage is measured later in Verilator. The figures printed at
+the end of each test show the most write and read bursts that were open.
+
+===========================================  ==============================
+Cover point                                  Test
+===========================================  ==============================
+every rate and depth                         rate6, rate8, rate10
+1 and 30 slices per row                      slices
+last slice of 8 pixels                       last_slice, slices
+smallest legal slice of every rate           min_slice, cfg_check
+slice wider than the frame                   last_slice
+burst split at a 4 KB boundary               rate10, slices, random
+addresses wrapping at 2^32                   slices
+eight writes or reads open                   throughput_480, gaps
+write and read error of each kind            axi_errors
+each framing fault                           framing
+early SOF inside a line                      framing
+reset during encoder writes and decoder      reset
+reads
+encoder held by FMT_HOLD                     format_change
+slice row written while the decoder runs     partial
+every block mode in the decoder              decode_full
+block prediction in a build without it       bp_unsupported
+===========================================  ==============================
+
+4 Limits
+========
+
+The present bench has the following limits.
+
+* The QP and lambda tables stay at their reset values in traffic, so rate
+  control is exercised only through ``decode_full``.
+* The block QP of a flat/two-color block is not compared, because the format
+  defines none.
+* The error bound is checked on encoder blocks. Decoder blocks are compared
+  with the model instead.
+* ``FMT_HOLD`` is sampled by polling, so a hold shorter than a few clocks can
+  be missed.
+* Slices of a frame decoded with a poisoned read are compared with the
+  model's decoding of the junk data, which also decides whether
+  PARSE_OVERRUN is expected.

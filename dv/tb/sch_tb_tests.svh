@@ -1,0 +1,1019 @@
+// =============================================================================
+// sch_tb_tests.svh : test sequences of the top-level testbench
+// =============================================================================
+
+// Included inside module tb, whose ports, models and tasks it uses.
+
+// =============================================================================
+// Common flows
+// =============================================================================
+
+int enc_count = 0;
+int dec_base = 0;
+int enc_limit = 400_000;
+
+// Smallest SLICE_H of the slice format's table for a width and rate
+function automatic int min_slice_h(int slice_w, int bpp);
+  case (bpp)
+    6: return slice_w <= 80 ? 6 : (slice_w <= 160 ? 4 : 2);
+    8: return slice_w <= 64 ? 6 : (slice_w <= 136 ? 4 : 2);
+    default: return slice_w <= 88 ? 4 : 2;
+  endcase
+endfunction
+
+function automatic int qp_max(tb_cfg_t cfg);
+  return cfg.depth10 ? 19 : 15;
+endfunction
+
+task automatic enable_encoder();
+  if (!ctrl_value[CtrlEncEn]) set_ctrl(1'b1, ctrl_value[CtrlDecEn], ctrl_value[CtrlPartial]);
+endtask
+
+// Memory, reconstruction and ENC_FRAMES after a frame has completed
+task automatic check_encoded(input int id);
+  void'(tb_check_memory(id));
+  expect_true($sformatf("frame %0d: every block of the frame was reconstructed", id),
+              tb_enc_pending() == 0);
+  enc_count++;
+  expect_register(RegEncFrames, enc_count);
+endtask
+
+// Sends one frame with the programmed format and checks the result.
+task automatic encode(input string image, input int fault, input int arg0, input int arg1,
+                      output int id);
+  logic [31:0] status;
+  clear_irq(32'h1 << IrqEncDone);
+  id = tb_src_frame(image, int'($urandom()), fault, arg0, arg1, 0);
+  enable_encoder();
+  wait_irq(32'h1 << IrqEncDone, $sformatf("ENC_DONE of frame %0d (%s)", id, image), enc_limit,
+           status);
+  check_encoded(id);
+endtask
+
+task automatic encode_image(input string image);
+  int id;
+  encode(image, FaultNone, 0, 0, id);
+endtask
+
+// Starts the decoder for the given number of frames of the committed format,
+// which the working configuration must hold, and checks what it produced.
+task automatic decode_expected(input int frames, input int flags);
+  int          start;
+  logic [31:0] status;
+  clear_irq((32'h1 << IrqDecDone) | (32'h1 << IrqParseOverrun) | (32'h1 << IrqBpUnsupported));
+  start = tb_panel_frames();
+  set_ctrl(ctrl_value[CtrlEncEn], 1'b1, ctrl_value[CtrlPartial]);
+  waiting_for = "the decoder to start its last frame";
+  while (!(tb_panel_frames() >= start + frames - 1 && tb_panel_busy()) &&
+         tb_panel_frames() < start + frames)
+    @(posedge clk);
+  set_ctrl(ctrl_value[CtrlEncEn], 1'b0, ctrl_value[CtrlPartial]);
+  wait_panel_frames(start + frames, "decoded frames");
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true($sformatf("decoder output %0d frames, expected %0d", tb_panel_frames() - start, frames
+              ), tb_panel_frames() == start + frames);
+  read_irq(status);
+  expect_true("DEC_DONE is set", status[IrqDecDone]);
+  expect_true($sformatf("PARSE_OVERRUN is %0d, model %0d", status[IrqParseOverrun], flags & 1),
+              status[IrqParseOverrun] == flags[0]);
+  expect_true($sformatf("BP_UNSUPPORTED is %0d, model %0d", status[IrqBpUnsupported], flags >> 1 & 1
+              ), status[IrqBpUnsupported] == flags[1]);
+  expect_register(RegDecFrames, tb_panel_frames() - dec_base);
+  expect_true($sformatf(
+              "decoder reconstructed %0d frames, output %0d", tb_dec_rec_frames(), tb_panel_frames()
+              ), tb_dec_rec_frames() == tb_panel_frames());
+endtask
+
+task automatic decode(input int frames);
+  decode_expected(frames, tb_dec_expect(1));
+endtask
+
+task automatic encode_decode(input tb_cfg_t cfg, input string image);
+  configure(cfg);
+  encode_image(image);
+  decode(1);
+endtask
+
+task automatic restart();
+  reset_block();
+  enc_count = 0;
+  dec_base  = tb_panel_frames();
+endtask
+
+// =============================================================================
+// Registers
+// =============================================================================
+
+task automatic check_reset_values();
+  logic [31:0] data;
+  for (int address = 0; address < 'h100; address += 4) begin
+    apb_read(12'(address), data);
+    if (reg_mapped(12'(address)))
+      void'(expect_equal(
+          $sformatf(
+              "reset value of 0x%03h", address
+          ),
+          data,
+          reg_reset(
+              12'(address), SCH_HAS_10BIT != 0, SCH_HAS_BP != 0)
+      ));
+  end
+  expect_true("irq is low after reset", irq === 1'b0);
+endtask
+
+task automatic test_regs();
+  logic [11:0] address;
+  logic [31:0] value;
+  logic [31:0] data;
+  logic [31:0] mask;
+  logic [11:0] writable[$];
+
+  check_reset_values();
+
+  // Read-write fields
+  writable = '{
+      RegFrameSize,
+      RegSliceSize,
+      RegFormat,
+      RegFmBase,
+      RegWinCol,
+      RegWinRow,
+      RegIrqEnable
+  };
+  for (int index = 0; index < QpTableEntries; index++)
+    writable.push_back(RegQpTable + 12'(4 * index));
+  for (int index = 0; index < LambdaEntries; index++)
+    writable.push_back(RegLambda + 12'(4 * index));
+  for (int round = 0; round < 3; round++)
+    foreach (writable[index]) begin
+      address = writable[index];
+      mask = reg_rw_mask(address);
+      value = round == 0 ? mask : (round == 1 ? '0 : $urandom());
+      apb_write(address, value);
+      apb_read(address, data);
+      void'(expect_equal(
+          $sformatf("0x%03h after writing 0x%08h", address, value), data & mask, value & mask
+      ));
+    end
+  foreach (writable[index])
+    apb_write(writable[index], reg_reset(writable[index], SCH_HAS_10BIT != 0, SCH_HAS_BP != 0));
+
+  // Byte strobes
+  apb_write(RegLambda, 32'h0012_3456);
+  apb_write(RegLambda, 32'hFFAB_CDEF, 4'b0010);
+  expect_register(RegLambda, 32'h0012_CD56);
+  apb_write(RegFmBase, 32'h1234_5670);
+  apb_write(RegFmBase, 32'hABCD_EF00, 4'b1001);
+  expect_register(RegFmBase, 32'hAB34_5600);
+  apb_write(RegFmBase, '0);
+  apb_write(RegLambda, reg_reset(RegLambda, 1'b1, 1'b1));
+
+  // Address bits 1:0 are ignored.
+  for (int low = 1; low < 4; low++) expect_register(RegId | 12'(low), IdValue);
+
+  // Read-only registers keep their values.
+  apb_write(RegId, '0);
+  apb_write(RegBuild, '0);
+  apb_write(RegEncFrames, 32'h55);
+  apb_write(RegDecFrames, 32'h55);
+  expect_register(RegId, IdValue);
+  expect_register(RegBuild, reg_reset(RegBuild, SCH_HAS_10BIT != 0, SCH_HAS_BP != 0));
+  expect_register(RegEncFrames, '0);
+  expect_register(RegDecFrames, '0);
+
+  // Unmapped addresses answer with pslverr, checked inside the access.
+  apb_read(12'h03C, data);
+  apb_write(12'h03C, '1);
+  apb_read(12'h0D0, data);
+  apb_read(12'hFFC, data);
+  apb_write(12'h800, '1);
+
+  // CTRL: PARTIAL reads back, COMMIT reads zero
+  apb_write(RegCtrl, 32'h1 << CtrlPartial);
+  expect_register(RegCtrl, 32'h1 << CtrlPartial);
+  apb_write(RegCtrl, 32'h0);
+  expect_register(RegCtrl, 32'h0);
+
+  // CFG_OK follows the registers as they stand, COMMIT of an illegal set is refused.
+  apb_write(RegSliceSize, {4'h0, 12'd4, 4'h0, 12'd64});
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  apb_write(RegIrqEnable, 32'h1 << IrqCfgRefused);
+  commit();
+  wait_cycles(2);
+  expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
+  expect_true("irq is high with CFG_REFUSED enabled", irq === 1'b1);
+  apb_write(RegIrqStatus, 32'h0);
+  expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
+  clear_irq(32'h1 << IrqCfgRefused);
+  expect_register(RegIrqStatus, 32'h0);
+  wait_cycles(1);
+  expect_true("irq is low after the clear", irq === 1'b0);
+  apb_write(RegSliceSize, reg_reset(RegSliceSize, 1'b1, 1'b1));
+  expect_register(RegStatus, 32'h1 << StatusCfgOk);
+  apb_write(RegFormat, 32'h0000_04A1);
+  expect_register(RegStatus, (SCH_HAS_10BIT != 0) << StatusCfgOk, 32'h1 << StatusCfgOk);
+
+  // Reset returns every register to its reset value.
+  apb_write(RegIrqEnable, IrqAll);
+  apb_write(RegWinRow, 32'h0123_0045);
+  restart();
+  check_reset_values();
+endtask
+
+// CFG_OK against the legality rules of the interface datasheet, section 3.6
+task automatic cfg_ok_case(input tb_cfg_t cfg, input bit legal, input string what);
+  logic [31:0] status;
+  configure(cfg);
+  apb_read(RegStatus, status);
+  expect_true($sformatf("CFG_OK %0d for %s, expected %0d", status[StatusCfgOk], what, legal),
+              status[StatusCfgOk] == legal);
+  expect_true($sformatf("model legality of %s", what), tb_cfg_legal() == int'(legal));
+endtask
+
+task automatic test_cfg_check();
+  tb_cfg_t cfg;
+  int      widths    [$];
+  int      rates     [$];
+  int      height;
+  bit      has_10bit;
+  has_10bit = SCH_HAS_10BIT != 0;
+  widths = '{64, 72, 80, 88, 96, 136, 144, 160, 168, 480, 1920};
+  rates = '{6, 8, 10};
+  foreach (rates[r])
+    foreach (widths[w]) begin
+      height = min_slice_h(widths[w], rates[r]);
+      cfg = cfg_make(1920, 24, widths[w], height, rates[r] == 10, rates[r], '0);
+      cfg_ok_case(cfg, rates[r] != 10 || has_10bit, $sformatf(
+                  "%0d wide slices %0d high at %0d bpp", widths[w], height, rates[r]));
+      if (height > 2) begin
+        cfg.slice_h = height - 2;
+        cfg_ok_case(cfg, 1'b0, $sformatf(
+                    "%0d wide slices %0d high at %0d bpp", widths[w], height - 2, rates[r]));
+      end
+    end
+
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, '0);
+  cfg_ok_case(cfg, 1'b1, "a plain frame");
+  cfg.frame_w = 260;
+  cfg_ok_case(cfg, 1'b0, "FRAME_W not a multiple of 8");
+  cfg.frame_w = 56;
+  cfg_ok_case(cfg, 1'b0, "FRAME_W below 64");
+  cfg.frame_w = 1928;
+  cfg_ok_case(cfg, 1'b0, "FRAME_W above 1920");
+  cfg.frame_w = 1920;
+  cfg.slice_w = 64;
+  cfg.slice_h = 8;
+  cfg_ok_case(cfg, 1'b1, "30 slices per row");
+  cfg.slice_w = 56;
+  cfg_ok_case(cfg, 1'b0, "SLICE_W below 64");
+  cfg.slice_w = 1928;
+  cfg_ok_case(cfg, 1'b0, "SLICE_W above 1920");
+  cfg.slice_w = 100;
+  cfg_ok_case(cfg, 1'b0, "SLICE_W not a multiple of 8");
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, '0);
+  cfg.frame_h = 63;
+  cfg_ok_case(cfg, 1'b0, "odd FRAME_H");
+  cfg.frame_h = 56;
+  cfg_ok_case(cfg, 1'b0, "FRAME_H not a multiple of SLICE_H");
+  cfg.frame_h = 2176;
+  cfg_ok_case(cfg, 1'b0, "FRAME_H above 2160");
+  cfg.frame_h = 2160;
+  cfg_ok_case(cfg, 1'b1, "FRAME_H of 2160");
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, '0);
+  cfg.slice_h = 15;
+  cfg.frame_h = 60;
+  cfg_ok_case(cfg, 1'b0, "odd SLICE_H");
+  cfg = cfg_make(256, 64, 128, 16, 0, 10, '0);
+  cfg_ok_case(cfg, 1'b0, "8-bit at 10 bpp");
+  cfg = cfg_make(256, 64, 128, 16, 1, 8, '0);
+  cfg_ok_case(cfg, 1'b0, "10-bit at 8 bpp");
+  cfg = cfg_make(256, 64, 128, 16, 0, 7, '0);
+  cfg_ok_case(cfg, 1'b0, "7 bpp");
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, '0);
+  cfg.qp_init = 15;
+  cfg_ok_case(cfg, 1'b1, "QP_INIT at QP_MAX");
+  cfg.qp_init = 16;
+  cfg_ok_case(cfg, 1'b0, "QP_INIT above QP_MAX");
+  cfg.depth10 = 1'b1;
+  cfg.bpp = 10;
+  cfg.qp_init = 19;
+  cfg_ok_case(cfg, has_10bit, "10-bit QP_INIT at QP_MAX");
+  cfg.qp_init = 20;
+  cfg_ok_case(cfg, 1'b0, "10-bit QP_INIT above QP_MAX");
+  cfg = cfg_make(256, 64, 64, 16, 0, 8, '0);
+  cfg.partial = 1'b1;
+  cfg.col0 = 1;
+  cfg.col1 = 3;
+  cfg.row0 = 2;
+  cfg.row1 = 3;
+  cfg_ok_case(cfg, 1'b1, "a window inside the frame");
+  cfg.col1 = 4;
+  cfg_ok_case(cfg, 1'b0, "a window past the last column");
+  cfg.col1 = 3;
+  cfg.row1 = 4;
+  cfg_ok_case(cfg, 1'b0, "a window past the last row");
+  cfg.row1 = 1;
+  cfg_ok_case(cfg, 1'b0, "a window with rows reversed");
+  cfg.row1 = 3;
+  cfg.col0 = 3;
+  cfg.col1 = 2;
+  cfg_ok_case(cfg, 1'b0, "a window with columns reversed");
+  cfg.partial = 1'b0;
+  cfg_ok_case(cfg, 1'b1, "a reversed window without PARTIAL");
+endtask
+
+// =============================================================================
+// Rates, geometry and content
+// =============================================================================
+
+task automatic encode_decode_list(input tb_cfg_t cfg, input string images[$]);
+  foreach (images[index]) begin
+    cfg.qp_init = int'($urandom_range(qp_max(cfg)));
+    encode_decode(cfg, images[index]);
+  end
+endtask
+
+task automatic test_rate(input int bpp);
+  case (bpp)
+    6:
+    encode_decode_list(cfg_make(256, 64, 128, 8, 0, 6, 32'h0000_0000),
+                       '{"ppm:smptehdbars", "ppm:glyphs", "ppm:lines", "mixed"});
+    8:
+    encode_decode_list(cfg_make(256, 64, 128, 16, 0, 8, 32'h0010_0000),
+                       '{"ppm:testsrc", "ppm:drawtext", "ppm:zoneplate", "ppm:mandelbrot"});
+    default:
+    encode_decode_list(cfg_make(256, 64, 96, 4, 1, 10, 32'h0020_0A30),
+                       '{"ppm:gradients10", "ppm:ramps10", "ppm:glyphs10", "ppm:colorspectrum10"});
+  endcase
+endtask
+
+task automatic run_geometries(input tb_cfg_t list[$], input string image);
+  foreach (list[index]) begin
+    tb_note($sformatf(
+            "frame %0dx%0d, slices %0dx%0d, %0d bpp, base 0x%08h",
+            list[index].frame_w,
+            list[index].frame_h,
+            list[index].slice_w,
+            list[index].slice_h,
+            list[index].bpp,
+            list[index].fm_base
+            ));
+    encode_decode(list[index], image);
+  end
+endtask
+
+// One to thirty slices per row
+task automatic test_slices();
+  tb_cfg_t list[$];
+  list.push_back(cfg_make(256, 8, 256, 2, 0, 8, 32'h0000_0000));
+  list.push_back(cfg_make(512, 4, 256, 2, 0, 8, 32'h0001_0000));
+  list.push_back(cfg_make(1920, 4, 640, 2, 0, 8, 32'h0002_0000));
+  list.push_back(cfg_make(512, 8, 128, 4, 0, 6, 32'h0003_0000));
+  list.push_back(cfg_make(1200, 8, 80, 4, 1, 10, 32'h0004_0000));
+  list.push_back(cfg_make(1856, 6, 64, 6, 0, 8, 32'h0005_0000));
+  list.push_back(cfg_make(1920, 6, 64, 6, 0, 8, 32'hFFFF_F000));
+  list.push_back(cfg_make(1920, 8, 64, 4, 1, 10, 32'h0006_0000));
+  run_geometries(list, "mixed");
+endtask
+
+// A last slice narrower than the others, down to 8 pixels
+task automatic test_last_slice();
+  tb_cfg_t list[$];
+  list.push_back(cfg_make(200, 12, 64, 6, 0, 8, 32'h0000_0000));
+  list.push_back(cfg_make(136, 8, 128, 4, 0, 6, 32'h0001_0000));
+  list.push_back(cfg_make(520, 4, 256, 2, 1, 10, 32'h0002_0000));
+  list.push_back(cfg_make(1864, 6, 64, 6, 0, 8, 32'h0003_0000));
+  list.push_back(cfg_make(248, 6, 64, 6, 0, 6, 32'h0004_0000));
+  list.push_back(cfg_make(960, 8, 136, 4, 0, 8, 32'h0005_0000));
+  list.push_back(cfg_make(64, 2, 168, 2, 0, 6, 32'h0006_0000));
+  run_geometries(list, "mixed");
+endtask
+
+// The smallest legal slices, then a refused geometry and a refused commit
+task automatic test_min_slice();
+  tb_cfg_t        list     [$];
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  int             writes;
+  int             accepted;
+  int             id;
+  list.push_back(cfg_make(128, 12, 64, 6, 0, 6, 32'h0000_0000));
+  list.push_back(cfg_make(176, 8, 88, 4, 0, 6, 32'h0001_0000));
+  list.push_back(cfg_make(336, 4, 168, 2, 0, 6, 32'h0002_0000));
+  list.push_back(cfg_make(128, 12, 64, 6, 0, 8, 32'h0003_0000));
+  list.push_back(cfg_make(144, 8, 72, 4, 0, 8, 32'h0004_0000));
+  list.push_back(cfg_make(288, 4, 144, 2, 0, 8, 32'h0005_0000));
+  list.push_back(cfg_make(128, 8, 64, 4, 1, 10, 32'h0006_0000));
+  list.push_back(cfg_make(192, 4, 96, 2, 1, 10, 32'h0007_0000));
+  run_geometries(list, "mixed");
+
+  // Four lines of 64-pixel slices are below the 8 bpp minimum of six.
+  cfg = cfg_make(128, 8, 64, 4, 0, 8, 32'h0008_0000);
+  configure(cfg);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  clear_irq();
+  tb_axi_forget_writes();
+  writes   = tb_axi_stat(StatAw);
+  accepted = tb_src_accepted();
+  void'(tb_src_frame("mixed", 7, FaultNone, 0, 0, 1));
+  enable_encoder();
+  wait_irq(32'h1 << IrqCfgRefused, "CFG_REFUSED of an illegal frame", 100_000, status);
+  waiting_for = "the refused frame to be dropped";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(200);
+  expect_true("the refused frame wrote nothing", tb_axi_stat(StatAw) == writes);
+  expect_true("the refused frame was taken and dropped",
+              tb_src_accepted() - accepted == 128 * 8 / 4);
+  read_irq(status);
+  void'(expect_equal("IRQ_STATUS after a refused frame", status, 32'h1 << IrqCfgRefused));
+  expect_register(RegEncFrames, enc_count);
+
+  // The next legal frame is encoded as usual.
+  cfg.slice_h = 8;
+  configure(cfg);
+  encode_image("mixed");
+
+  // An illegal COMMIT leaves the committed set, so the decoder keeps it.
+  clear_irq();
+  apb_write(RegSliceSize, {4'h0, 12'd2, 4'h0, 12'd64});
+  commit();
+  wait_cycles(2);
+  expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
+  decode(1);
+endtask
+
+task automatic test_content(input string images[$], input bit midpoint_rule);
+  tb_cfg_t rates[$];
+  rates.push_back(cfg_make(256, 64, 128, 8, 0, 6, 32'h0000_0000));
+  rates.push_back(cfg_make(256, 64, 128, 16, 0, 8, 32'h0001_0000));
+  if (SCH_HAS_10BIT != 0) rates.push_back(cfg_make(256, 64, 96, 4, 1, 10, 32'h0002_0000));
+  tb_require_midpoint(int'(midpoint_rule));
+  foreach (rates[r])
+    foreach (images[index]) begin
+      if (images[index] == "ppm:bars10" && !rates[r].depth10) continue;
+      encode_decode(rates[r], images[index]);
+    end
+  tb_require_midpoint(0);
+endtask
+
+// =============================================================================
+// Framing errors
+// =============================================================================
+
+task automatic framing_case(input tb_cfg_t cfg, input string what, input int fault, input int arg0,
+                            input int arg1, input int event_bit);
+  logic [31:0] status;
+  logic [31:0] want;
+  int          id;
+  tb_note(what);
+  clear_irq();
+  apb_write(RegIrqEnable, 32'h1 << event_bit);
+  encode("mixed", fault, arg0, arg1, id);
+  if (fault == FaultAfterFrame) begin
+    waiting_for = "the trailing beats";
+    while (tb_src_pending() != 0) @(posedge clk);
+    wait_cycles(20);
+  end
+  read_irq(status);
+  want = (32'h1 << IrqEncDone) | (32'h1 << event_bit);
+  void'(expect_equal($sformatf("IRQ_STATUS after %s", what), status, want));
+  expect_true($sformatf("irq is high with the event of %s enabled", what), irq === 1'b1);
+  clear_irq(32'h1 << event_bit);
+  wait_cycles(1);
+  expect_true($sformatf("irq is low once the event of %s is cleared", what), irq === 1'b0);
+  apb_write(RegIrqEnable, '0);
+endtask
+
+task automatic test_framing();
+  tb_cfg_t        cfg;
+  tb_cfg_t        next;
+  logic    [31:0] status;
+  int             cut;
+  int             id;
+  cfg = cfg_make(256, 32, 128, 8, 0, 8, 32'h0000_0000);
+  configure(cfg);
+  encode_image("mixed");
+
+  framing_case(cfg, "beats ahead of SOF", FaultBeforeSof, 7, 0, IrqInDrop);
+  framing_case(cfg, "beats after the last line", FaultAfterFrame, 9, 0, IrqInDrop);
+  framing_case(cfg, "a short line", FaultShortLine, 5, 12, IrqLineShort);
+  framing_case(cfg, "a short first line", FaultShortLine, 0, 3, IrqLineShort);
+  framing_case(cfg, "SOF and EOL on one beat", FaultSofEol, 0, 0, IrqLineShort);
+  framing_case(cfg, "a long line", FaultLongLine, 9, 3, IrqLineLong);
+  framing_case(cfg, "a long last line", FaultLongLine, 31, 1, IrqLineLong);
+  framing_case(cfg, "a decoded short line", FaultShortLine, 17, 30, IrqLineShort);
+  decode(1);
+
+  // Early SOF at a line boundary and inside a line. The cut frame and the
+  // next one go to different bases, moved once the cut frame has started.
+  for (int round = 0; round < 2; round++) begin
+    tb_note(round == 0 ? "an early SOF at a line start" : "an early SOF inside a line");
+    cfg.fm_base = 32'h0010_0000;
+    configure(cfg);
+    clear_irq();
+    cut = tb_src_frame("mixed", int'($urandom()), FaultEarlySof, round == 0 ? 12 : 20,
+                       round == 0 ? 0 : 11, 0);
+    next = cfg;
+    next.fm_base = 32'h0020_0000;
+    tell_models(next);
+    id = tb_src_frame("ramps", int'($urandom()), FaultNone, 0, 0, 0);
+    waiting_for = "the cut frame to start";
+    while (tb_src_frame_cycle(cut, 0) < 0) @(posedge clk);
+    apb_write(RegFmBase, next.fm_base);
+    waiting_for = "both frames";
+    while (tb_src_pending() != 0) @(posedge clk);
+    wait_irq(32'h1 << IrqEncDone, "ENC_DONE after an early SOF", enc_limit, status);
+    waiting_for = "ENC_FRAMES to count both frames";
+    forever begin
+      apb_read(RegEncFrames, status);
+      if (status >= 32'(enc_count + 2)) break;
+      wait_cycles(PollCycles);
+    end
+    void'(tb_check_memory(cut));
+    void'(tb_check_memory(id));
+    expect_true("both frames were reconstructed", tb_enc_pending() == 0);
+    enc_count += 2;
+    expect_register(RegEncFrames, enc_count);
+    read_irq(status);
+    void'(expect_equal(
+        "IRQ_STATUS after an early SOF", status, (32'h1 << IrqEncDone) | (32'h1 << IrqSofEarly)
+    ));
+  end
+  decode(1);
+endtask
+
+// =============================================================================
+// Frame memory errors
+// =============================================================================
+
+task automatic test_axi_errors();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  logic    [31:0] errors;
+  int             flags;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0003_0000);
+  configure(cfg);
+  clear_irq();
+
+  // Write responses
+  tb_axi_write_errors(2, RespSlverr);
+  tb_axi_write_errors(3, 0);
+  tb_axi_write_errors(1, RespDecerr);
+  encode_image("ppm:testsrc");
+  expect_true("every queued write error was used", tb_axi_stat(StatErrorsQueued) == 0);
+  read_irq(status);
+  expect_true("AXI_WR_ERR is set", status[IrqAxiWrErr]);
+  expect_true("AXI_RD_ERR is clear", !status[IrqAxiRdErr]);
+  expect_register(RegAxiErrors, 32'd3);
+  expect_register(RegAxiErrors, 32'd3);
+  encode_image("ppm:glyphs");
+  expect_register(RegAxiErrors, 32'd3);
+  apb_write(RegAxiErrors, 32'h0);
+  expect_register(RegAxiErrors, 32'h0);
+  read_irq(status);
+  expect_true("AXI_WR_ERR stays set after the counter is cleared", status[IrqAxiWrErr]);
+  clear_irq();
+
+  // Read beats: slice 0 and slice 3 each lose one beat to an error.
+  tb_axi_poison(int'(cfg.fm_base) + 32, RespSlverr);
+  tb_axi_poison(int'(cfg.fm_base) + 3 * tb_cfg_slice_bytes() + 1024, RespDecerr);
+  flags = tb_dec_expect(1);
+  decode_expected(2, flags);
+  apb_read(RegAxiErrors, errors);
+  void'(expect_equal("read errors counted", errors, {16'(tb_axi_stat(StatReadErrors)), 16'h0}));
+  expect_true("two frames read each poisoned beat", tb_axi_stat(StatReadErrors) >= 4);
+  read_irq(status);
+  expect_true("AXI_RD_ERR is set", status[IrqAxiRdErr]);
+  expect_true("AXI_WR_ERR is clear", !status[IrqAxiWrErr]);
+
+  // Traffic continues with clean data.
+  tb_axi_unpoison_all();
+  apb_write(RegAxiErrors, 32'h0);
+  clear_irq();
+  decode(1);
+  encode_decode(cfg, "ppm:drawtext");
+  expect_register(RegAxiErrors, 32'h0);
+endtask
+
+// =============================================================================
+// Gaps, backpressure and latency
+// =============================================================================
+
+task automatic test_gaps();
+  tb_src_gaps(30);
+  tb_panel_timing(12, 40, 30);
+  tb_axi_timing(40, 60, 60, 30, 25);
+  encode_decode(cfg_make(256, 64, 128, 16, 0, 8, 32'h0000_0000), "ppm:testsrc");
+  encode_decode(cfg_make(256, 64, 64, 8, 0, 6, 32'h0001_0FF0), "ppm:drawtext");
+  if (SCH_HAS_10BIT != 0)
+    encode_decode(cfg_make(256, 64, 96, 4, 1, 10, 32'h0002_0000), "ppm:ramps10");
+  tb_src_gaps(60);
+  tb_panel_timing(0, 0, 70);
+  tb_axi_timing(5, 200, 200, 50, 50);
+  encode_decode(cfg_make(256, 32, 256, 8, 0, 8, 32'h0003_0000), "mixed");
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 0);
+  tb_axi_timing(1, 0, 0, 0, 0);
+  encode_decode(cfg_make(256, 32, 128, 4, 0, 8, 32'h0004_0000), "ppm:zoneplate");
+  tb_axi_timing(40, 0, 0, 0, 0);
+endtask
+
+// =============================================================================
+// Reset in traffic
+// =============================================================================
+
+task automatic test_reset();
+  tb_cfg_t        cfg;
+  logic    [31:0] data;
+  logic    [31:0] status;
+  int             id;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0005_0000);
+  configure(cfg);
+  encode_image("ppm:testsrc");
+
+  // Reset while the encoder takes a frame and writes
+  clear_irq();
+  id = tb_src_frame("ppm:glyphs", 3, FaultNone, 0, 0, 0);
+  enable_encoder();
+  waiting_for = "half of the frame";
+  while (tb_src_pending() > 2048) @(posedge clk);
+  restart();
+  check_reset_values();
+
+  // Reset while the decoder runs, then an APB access and a stream beat in
+  // the first clock after reset
+  configure(cfg);
+  commit();
+  void'(tb_dec_expect(1));
+  set_ctrl(1'b0, 1'b1, 1'b0);
+  waiting_for = "the decoder to be inside a frame";
+  while (!tb_panel_busy()) @(posedge clk);
+  wait_cycles(300);
+  rst_n <= 1'b0;
+  wait_cycles(3);
+  tb_reset_models();
+  ctrl_value = '0;
+  enc_count  = 0;
+  dec_base   = tb_panel_frames();
+  tb_src_junk(1, 5);
+  psel    <= 1'b1;
+  penable <= 1'b0;
+  pwrite  <= 1'b0;
+  paddr   <= RegId;
+  pstrb   <= 4'h0;
+  @(posedge clk);
+  rst_n   <= 1'b1;
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_true("pready is high in the first clock after reset", pready === 1'b1);
+  void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
+  expect_true("pslverr is low for ID", pslverr === 1'b0);
+  expect_true("a beat is offered in the first clock after reset", s_axis_tvalid === 1'b1);
+  expect_true("s_axis_tready is low while the encoder is disabled", s_axis_tready === 1'b0);
+  psel    <= 1'b0;
+  penable <= 1'b0;
+  check_reset_values();
+
+  // The beat left over is dropped as input before SOF, and work resumes.
+  configure(cfg);
+  clear_irq();
+  encode("ppm:lines", FaultNone, 0, 0, id);
+  read_irq(status);
+  void'(expect_equal(
+      "IRQ_STATUS after the left-over beat and a frame",
+      status,
+      (32'h1 << IrqEncDone) | (32'h1 << IrqInDrop)
+  ));
+  decode(2);
+endtask
+
+// =============================================================================
+// Partial update and format change against a running decoder
+// =============================================================================
+
+task automatic test_partial();
+  tb_cfg_t        full;
+  tb_cfg_t        window;
+  tb_cfg_t        other;
+  logic    [31:0] status;
+  int             writes;
+  int             start;
+  int             id;
+  full = cfg_make(256, 64, 64, 16, 0, 8, 32'h0007_0000);
+  encode_decode(full, "ppm:testsrc");
+
+  // A window of two by two slices
+  window = full;
+  window.partial = 1'b1;
+  window.col0 = 1;
+  window.col1 = 2;
+  window.row0 = 1;
+  window.row1 = 2;
+  tb_axi_forget_writes();
+  configure(window);
+  encode_image("ppm:drawtext");
+  window.partial = 1'b0;
+  tell_models(window);
+  decode(1);
+
+  // A window in another format is refused and writes nothing.
+  other = window;
+  other.partial = 1'b1;
+  other.bpp = 6;
+  configure(other);
+  clear_irq();
+  tb_axi_forget_writes();
+  writes = tb_axi_stat(StatAw);
+  void'(tb_src_frame("ppm:glyphs", 4, FaultNone, 0, 0, 1));
+  wait_irq(32'h1 << IrqPartialRefused, "PARTIAL_REFUSED", 100_000, status);
+  waiting_for = "the refused window to be dropped";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(200);
+  expect_true("the refused window wrote nothing", tb_axi_stat(StatAw) == writes);
+  read_irq(status);
+  void'(expect_equal("IRQ_STATUS after a refused window", status, 32'h1 << IrqPartialRefused));
+
+  // One slice, written while the decoder runs frame after frame. Every
+  // frame must show the slice row wholly old or wholly new.
+  window = full;
+  window.partial = 1'b1;
+  window.col0 = 2;
+  window.col1 = 2;
+  window.row0 = 1;
+  window.row1 = 1;
+  configure(window);
+  void'(tb_dec_expect(1));
+  clear_irq();
+  start = tb_panel_frames();
+  set_ctrl(1'b1, 1'b1, 1'b1);
+  wait_panel_frames(start + 1, "the first decoded frame");
+  waiting_for = "the decoder to be inside its second frame";
+  while (!tb_panel_busy()) @(posedge clk);
+  wait_cycles(700);
+  id = tb_src_frame("ppm:zoneplate", 9, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the one-slice window", enc_limit, status);
+  check_encoded(id);
+  start = tb_panel_frames();
+  wait_panel_frames(start + 2, "two frames after the window");
+  set_ctrl(1'b1, 1'b0, 1'b1);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("the last decoded frame shows the new slice", tb_dec_last_newest() == 1);
+  expect_register(RegDecFrames, tb_panel_frames() - dec_base);
+endtask
+
+task automatic test_format_change();
+  tb_cfg_t        old_format;
+  tb_cfg_t        new_format;
+  logic    [31:0] status;
+  bit             held;
+  bit             done;
+  int             start;
+  int             id;
+  old_format = cfg_make(256, 64, 128, 16, 0, 8, 32'h0008_0000);
+  new_format =
+      cfg_make(320, 48, 160, 8, SCH_HAS_10BIT != 0, SCH_HAS_10BIT != 0 ? 10 : 6, 32'h0008_0000);
+  configure(old_format);
+  encode_image("ppm:testsrc");
+
+  void'(tb_dec_expect(1));
+  start = tb_panel_frames();
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  wait_panel_frames(start + 1, "the first decoded frame");
+  waiting_for = "the decoder to be inside its second frame";
+  while (!tb_panel_busy()) @(posedge clk);
+  wait_cycles(200);
+
+  // The new format is programmed and its frame sent while the decoder runs.
+  configure(new_format);
+  clear_irq();
+  id = tb_src_frame(SCH_HAS_10BIT != 0 ? "ppm:gradients10" : "ppm:glyphs", 11, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  held = 1'b0;
+  done = 1'b0;
+  waiting_for = "ENC_DONE of the new format";
+  while (!done) begin
+    apb_read(RegStatus, status);
+    held |= status[StatusFmtHold];
+    apb_read(RegIrqStatus, status);
+    done = status[IrqEncDone];
+  end
+  expect_true("FMT_HOLD was seen while the new format waited", held);
+  check_encoded(id);
+  start = tb_panel_frames();
+  wait_panel_frames(start + 2, "two frames after the change");
+  set_ctrl(1'b1, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("the last decoded frame has the new format", tb_dec_last_newest() == 1);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusFmtHold);
+endtask
+
+// =============================================================================
+// Throughput
+// =============================================================================
+
+task automatic throughput(input tb_cfg_t cfg, input string image);
+  logic [31:0] status;
+  int          id;
+  int          beats;
+  int          first;
+  int          last;
+  real         rate;
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 0);
+  tb_axi_timing(40, 0, 0, 0, 0);
+  beats = cfg.frame_w * cfg.frame_h / 4;
+  cycle_limit = cycle + 20 * beats + 200_000;
+  configure(cfg);
+  clear_irq();
+  id = tb_src_frame(image, 21, FaultNone, 0, 0, 0);
+  enable_encoder();
+  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the full frame", 20 * beats, status);
+  check_encoded(id);
+  first = tb_src_frame_cycle(id, 0);
+  last  = tb_src_frame_cycle(id, 1);
+  rate  = 4.0 * real'(beats) / real'(last - first + 1);
+  $display(
+      "throughput: encoder %0.3f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
+      rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
+  expect_true($sformatf("encoder sustains four pixels per clock (%0.3f)", rate),
+              last - first + 1 == beats);
+
+  decode(1);
+  first = tb_dec_frame_cycle(0);
+  last  = tb_dec_frame_cycle(1);
+  rate  = 4.0 * real'(beats) / real'(last - first + 1);
+  $display(
+      "throughput: decoder %0.3f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
+      rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
+  expect_true($sformatf("decoder sustains four pixels per clock (%0.3f)", rate),
+              last - first + 1 == beats);
+endtask
+
+// =============================================================================
+// Decoder on memory filled by other means
+// =============================================================================
+
+task automatic decode_loaded(input tb_cfg_t cfg, input string image, input int want_modes);
+  int modes;
+  configure(cfg);
+  commit();
+  modes = tb_mem_load(image, 5, MaskAll);
+  expect_true($sformatf(
+              "the loaded image uses modes 0x%02h, expected 0x%02h at least", modes, want_modes),
+              (modes & want_modes) == want_modes);
+  decode(2);
+endtask
+
+task automatic test_decode_full();
+  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h0009_0000), "ppm:testsrc",
+                MaskTransform | MaskDpcm | MaskBp | MaskMidpoint);
+  decode_loaded(cfg_make(256, 64, 128, 8, 0, 6, 32'h000A_0000), "ppm:drawtext",
+                MaskTransform | MaskDpcm | MaskBp);
+  if (SCH_HAS_10BIT != 0)
+    decode_loaded(cfg_make(256, 64, 96, 4, 1, 10, 32'h000B_0000), "ppm:gradients10",
+                  MaskTransform | MaskDpcm);
+endtask
+
+task automatic test_bp_unsupported();
+  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h000C_0000), "ppm:testsrc", MaskBp);
+endtask
+
+// =============================================================================
+// Builds without 10-bit samples
+// =============================================================================
+
+task automatic test_no10();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  int             writes;
+  cfg = cfg_make(256, 64, 96, 4, 1, 10, 32'h0000_0000);
+  configure(cfg);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  clear_irq();
+  tb_axi_forget_writes();
+  writes = tb_axi_stat(StatAw);
+  void'(tb_src_frame("ppm:ramps10", 2, FaultNone, 0, 0, 1));
+  enable_encoder();
+  wait_irq(32'h1 << IrqCfgRefused, "CFG_REFUSED of a 10-bit frame", 100_000, status);
+  waiting_for = "the refused frame to be dropped";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(200);
+  expect_true("the 10-bit frame wrote nothing", tb_axi_stat(StatAw) == writes);
+  encode_decode(cfg_make(256, 64, 128, 16, 0, 8, 32'h0001_0000), "ppm:testsrc");
+  encode_decode(cfg_make(256, 64, 128, 8, 0, 6, 32'h0002_0000), "ppm:glyphs");
+endtask
+
+// =============================================================================
+// Random configurations
+// =============================================================================
+
+task automatic test_random();
+  string   images  [$];
+  string   images10[$];
+  tb_cfg_t cfg;
+  int      bpp;
+  int      spr;
+  images = '{
+      "ppm:testsrc",
+      "ppm:drawtext",
+      "ppm:lines",
+      "ppm:glyphs",
+      "ppm:twocolour",
+      "noise",
+      "mixed",
+      "twoblocks",
+      "ppm:cellauto",
+      "ppm:life",
+      "ppm:colorchart",
+      "ppm:steps"
+  };
+  images10 = '{"ppm:ramps10", "ppm:glyphs10", "ppm:bars10", "ppm:zoneplate10", "noise", "extremes"};
+  for (int round = 0; round < 6; round++) begin
+    case ($urandom_range(
+        SCH_HAS_10BIT != 0 ? 2 : 1
+    ))
+      0: bpp = 6;
+      1: bpp = 8;
+      default: bpp = 10;
+    endcase
+    cfg = cfg_reset();
+    cfg.depth10 = bpp == 10;
+    cfg.bpp = bpp;
+    cfg.slice_w = 8 * int'($urandom_range(8, $urandom_range(1) != 0 ? 24 : 60));
+    spr = int'($urandom_range(1, 1920 / cfg.slice_w < 30 ? 1920 / cfg.slice_w : 30));
+    cfg.frame_w = (spr - 1) * cfg.slice_w + 8 * int'($urandom_range(1, cfg.slice_w / 8));
+    if (cfg.frame_w < 64) cfg.frame_w = 64;
+    cfg.slice_h = min_slice_h(cfg.slice_w, bpp) + 2 * int'($urandom_range(2));
+    cfg.frame_h = cfg.slice_h *
+        int'($urandom_range(1, 24 * 64 * 4 / (cfg.frame_w * cfg.slice_h) + 1));
+    cfg.qp_init = int'($urandom_range(qp_max(cfg)));
+    cfg.fm_base = $urandom() & 32'hFFFF_FFF0;
+    tb_src_gaps($urandom_range(1) != 0 ? 0 : 25);
+    tb_panel_timing(int'($urandom_range(8)), int'($urandom_range(40)), $urandom_range(1
+                    ) != 0 ? 0 : 25);
+    tb_axi_timing(int'($urandom_range(4, 60)), int'($urandom_range(20)), int'($urandom_range(20)),
+                  int'($urandom_range(20)), int'($urandom_range(20)));
+    tb_note($sformatf(
+            "frame %0dx%0d, slices %0dx%0d, %0d bpp, QP_INIT %0d, base 0x%08h",
+            cfg.frame_w,
+            cfg.frame_h,
+            cfg.slice_w,
+            cfg.slice_h,
+            bpp,
+            cfg.qp_init,
+            cfg.fm_base
+            ));
+    encode_decode(cfg, cfg.depth10 ? images10[$urandom_range(images10.size()-1
+                  )] : images[$urandom_range(images.size()-1)]);
+  end
+endtask
+
+// =============================================================================
+// Test selection
+// =============================================================================
+
+task automatic run_test();
+  tb_panel_timing(4, 16, 0);
+  tb_axi_timing(40, 0, 0, 0, 0);
+  cycle_limit = 3_000_000;
+  case (TEST)
+    "regs": test_regs();
+    "cfg_check": test_cfg_check();
+    "rate6": test_rate(6);
+    "rate8": test_rate(8);
+    "rate10": test_rate(10);
+    "slices": test_slices();
+    "last_slice": test_last_slice();
+    "min_slice": test_min_slice();
+    "flat_two":
+    test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b1);
+    "noise": test_content('{"noise"}, 1'b1);
+    "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
+    "framing": test_framing();
+    "axi_errors": test_axi_errors();
+    "gaps": test_gaps();
+    "reset": test_reset();
+    "partial": test_partial();
+    "format_change": test_format_change();
+    "throughput_480":
+    throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "ppm:testsrc");
+    "throughput_64":
+    throughput(cfg_make(1920, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
+    "throughput_flat": throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "flat");
+    "decode_full": test_decode_full();
+    "bp_unsupported": test_bp_unsupported();
+    "no10": test_no10();
+    "full_mask": begin
+      tb_set_mode_mask(MaskAll);
+      test_rate(8);
+    end
+    "random": test_random();
+    default: tb_fail($sformatf("unknown test %s", TEST));
+  endcase
+  waiting_for = "the last checks";
+  wait_cycles(50);
+  expect_true("no encoded frame is left incomplete", tb_enc_pending() == 0);
+  expect_true("no decoded frame is left incomplete", tb_panel_busy() == 0);
+  expect_true("no decoder reconstruction is left incomplete", tb_dec_rec_open() == 0);
+endtask

@@ -1,0 +1,12 @@
+-f rtl/sch.f
+-f rtl/chk/sch_chk.f
+-f dv/models/models.f
++incdir+dv/tb
+dv/tb/sch_tb_regs_pkg.sv
+dv/tb/sch_tb_dpi_pkg.sv
+dv/tb/sch_tb_port_chk.sv
+dv/tb/tb.sv
+dv/tb/sch_tb_axi.cpp
+dv/tb/sch_tb_video.cpp
+dv/tb/sch_tb_score.cpp
+dv/model/sch_model.cpp

@@ -1,0 +1,102 @@
+# =============================================================================
+# test.mk : top-level tests of sch_top
+# =============================================================================
+
+TB_LIST       := dv/tb/tb.f
+TB_IMAGE_SIZE := 256x64
+TB_IMAGES      = $(BUILD)/tb/images/$(TB_IMAGE_SIZE)
+TB_MANIFEST    = $(TB_IMAGES)/manifest.tsv
+TB_IMAGE_TOOL := dv/tests/cases/make_images.py
+
+# Set to 1 for the long runs as well
+TB_LONG ?= 0
+
+# =============================================================================
+# Test definitions
+# =============================================================================
+
+# $(call tb_sim,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+tb_sim = $(call sim_cmd,$(TB_LIST),tb,$(3), \
+  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\",$(4))
+
+# Every scenario runs twice: from unknown values, and with sch_top started
+# from a random two-state value drawn from a second seed.
+# $(call tb_test,NAME,SCENARIO,BUILD,SEED)
+define tb_test
+TB_TESTS += tb_$(1) tb_$(1)_rs
+TEST_tb_$(1)    = $$(call tb_sim,$(2),$(3),$(4))
+TEST_tb_$(1)_rs = $$(call tb_sim,$(2),$(3),$(4)0,sch_top)
+endef
+
+# $(call tb_test_once,NAME,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+define tb_test_once
+TB_TESTS += tb_$(1)
+TEST_tb_$(1) = $$(call tb_sim,$(2),$(3),$(4),$(5))
+endef
+
+TB_TESTS :=
+
+$(eval $(call tb_test,regs,regs,default,101))
+$(eval $(call tb_test,cfg_check,cfg_check,default,102))
+$(eval $(call tb_test,rate6,rate6,default,103))
+$(eval $(call tb_test,rate8,rate8,default,104))
+$(eval $(call tb_test,rate10,rate10,default,105))
+$(eval $(call tb_test,slices,slices,default,106))
+$(eval $(call tb_test,last_slice,last_slice,default,107))
+$(eval $(call tb_test,min_slice,min_slice,default,108))
+$(eval $(call tb_test,flat_two,flat_two,default,109))
+$(eval $(call tb_test,noise,noise,default,110))
+$(eval $(call tb_test,extremes,extremes,default,111))
+$(eval $(call tb_test,framing,framing,default,112))
+$(eval $(call tb_test,axi_errors,axi_errors,default,113))
+$(eval $(call tb_test,gaps,gaps,default,114))
+$(eval $(call tb_test,reset,reset,default,115))
+$(eval $(call tb_test,partial,partial,default,116))
+$(eval $(call tb_test,format_change,format_change,default,117))
+$(eval $(call tb_test,decode_full,decode_full,default,118))
+$(eval $(call tb_test,random_1,random,default,121))
+$(eval $(call tb_test,random_2,random,default,122))
+$(eval $(call tb_test,random_3,random,default,123))
+$(eval $(call tb_test,no10_regs,regs,no10,131))
+$(eval $(call tb_test,no10,no10,no10,132))
+$(eval $(call tb_test,nobp_regs,regs,nobp,141))
+$(eval $(call tb_test,nobp_rate8,rate8,nobp,142))
+$(eval $(call tb_test,nobp_bp_unsupported,bp_unsupported,nobp,143))
+$(eval $(call tb_test,throughput_480,throughput_480,default,151))
+
+# Expected to fail until the encoder offers every mode, so it runs once
+$(eval $(call tb_test_once,full_mask,full_mask,default,161,sch_top))
+
+ifeq ($(TB_LONG),1)
+$(eval $(call tb_test,throughput_64,throughput_64,default,152))
+$(eval $(call tb_test,throughput_flat,throughput_flat,default,153))
+$(eval $(call tb_test,random_4,random,default,124))
+$(eval $(call tb_test,random_5,random,default,125))
+$(eval $(call tb_test,random_6,random,no10,126))
+endif
+
+# Verilator builds and runs one scenario, ahead of coverage.
+TB_TESTS += tb_rate8_verilator
+TEST_tb_rate8_verilator = $(call verilator_cmd,$(TB_LIST),tb,171, \
+  $(PARAMETERS_default) TEST=\"rate8\" IMAGES=\"$(TB_IMAGES)\",tb_rate8)
+
+# The tests join the set once the design list holds the top, and until then
+# make test says so.
+ifneq ($(filter %sch_top.sv,$(call list_files,$(DESIGN_LIST))),)
+TOP_TESTS += $(TB_TESTS)
+else ifneq ($(filter test,$(MAKECMDGOALS)),)
+$(info note: $(DESIGN_LIST) lists no sch_top.sv, so the top-level tests do not run)
+endif
+
+# =============================================================================
+# Test images
+# =============================================================================
+
+# Every test needs the image set. Tests run as parallel make calls, so the
+# set is written under a lock and only by the first of them.
+$(addprefix run-,$(TB_TESTS)): $(TB_MANIFEST)
+
+$(TB_MANIFEST): $(TB_IMAGE_TOOL)
+	@mkdir -p $(BUILD)/tb
+	flock $(BUILD)/tb/images.lock sh -c 'test $@ -nt $(TB_IMAGE_TOOL) || \
+	  $(PYTHON) $(TB_IMAGE_TOOL) --size $(TB_IMAGE_SIZE) --quiet $(TB_IMAGES)'
