@@ -242,6 +242,8 @@ noise                    full-scale noise at every rate, every block that     F 
 extremes                 10-bit samples 0 and 1,023, and colour bars          F 1.1
 framing                  every fault of section 1.3 with its status bit and   I 3.2, I 4.4
                          ``irq``, the cut frame and the next one checked
+enable                   ENC_EN cleared inside a frame, which completes,      I 3.1, I 4.3
+                         then no beat taken until it is set again, ENC_BUSY
 axi_errors               SLVERR and DECERR on write responses and on read     I 2.3
                          beats, sticky bits, counters and their clear,
                          traffic afterwards
@@ -327,3 +329,7 @@ The present bench has the following limits.
 * Slices of a frame decoded with a poisoned read are compared with the
   model's decoding of the junk data, which also decides whether
   PARSE_OVERRUN is expected.
+* The same-clock cases of the interface datasheet, section 4.5, are not
+  aimed at, nor DEC_WAIT.
+* The long last line may also raise IN_DROP, since its extra beats follow
+  the frame's last line, and the test accepts either.

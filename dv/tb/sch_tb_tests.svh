@@ -48,6 +48,7 @@ task automatic encode(input string image, input int fault, input int arg0, input
   wait_irq(32'h1 << IrqEncDone, $sformatf("ENC_DONE of frame %0d (%s)", id, image), enc_limit,
            status);
   check_encoded(id);
+  if (tb_src_pending() == 0) expect_register(RegStatus, 32'h0, 32'h1 << StatusEncBusy);
 endtask
 
 task automatic encode_image(input string image);
@@ -461,7 +462,7 @@ endtask
 // =============================================================================
 
 task automatic framing_case(input tb_cfg_t cfg, input string what, input int fault, input int arg0,
-                            input int arg1, input int event_bit);
+                            input int arg1, input int event_bit, input logic [31:0] optional = '0);
   logic [31:0] status;
   logic [31:0] want;
   int          id;
@@ -469,14 +470,12 @@ task automatic framing_case(input tb_cfg_t cfg, input string what, input int fau
   clear_irq();
   apb_write(RegIrqEnable, 32'h1 << event_bit);
   encode("mixed", fault, arg0, arg1, id);
-  if (fault == FaultAfterFrame) begin
-    waiting_for = "the trailing beats";
-    while (tb_src_pending() != 0) @(posedge clk);
-    wait_cycles(20);
-  end
+  waiting_for = "the trailing beats";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(20);
   read_irq(status);
   want = (32'h1 << IrqEncDone) | (32'h1 << event_bit);
-  void'(expect_equal($sformatf("IRQ_STATUS after %s", what), status, want));
+  void'(expect_equal($sformatf("IRQ_STATUS after %s", what), status & ~optional, want));
   expect_true($sformatf("irq is high with the event of %s enabled", what), irq === 1'b1);
   clear_irq(32'h1 << event_bit);
   wait_cycles(1);
@@ -500,7 +499,9 @@ task automatic test_framing();
   framing_case(cfg, "a short first line", FaultShortLine, 0, 3, IrqLineShort);
   framing_case(cfg, "SOF and EOL on one beat", FaultSofEol, 0, 0, IrqLineShort);
   framing_case(cfg, "a long line", FaultLongLine, 9, 3, IrqLineLong);
-  framing_case(cfg, "a long last line", FaultLongLine, 31, 1, IrqLineLong);
+  // Beats past the last line's end are also beats after the frame's last
+  // line, so IN_DROP may come with LINE_LONG there.
+  framing_case(cfg, "a long last line", FaultLongLine, 31, 1, IrqLineLong, 32'h1 << IrqInDrop);
   framing_case(cfg, "a decoded short line", FaultShortLine, 17, 30, IrqLineShort);
   decode(1);
 
@@ -539,6 +540,42 @@ task automatic test_framing();
         "IRQ_STATUS after an early SOF", status, (32'h1 << IrqEncDone) | (32'h1 << IrqSofEarly)
     ));
   end
+  decode(1);
+endtask
+
+// =============================================================================
+// Enables
+// =============================================================================
+
+// Clearing ENC_EN inside a frame lets it complete and holds the next SOF.
+task automatic test_enable();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  int             id;
+  int             accepted;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h000D_0000);
+  configure(cfg);
+  clear_irq();
+  id = tb_src_frame("ppm:testsrc", 12, FaultNone, 0, 0, 0);
+  enable_encoder();
+  waiting_for = "the encoder to be inside the frame";
+  while (tb_src_pending() > 3000) @(posedge clk);
+  expect_register(RegStatus, 32'h1 << StatusEncBusy, 32'h1 << StatusEncBusy);
+  set_ctrl(1'b0, 1'b0, 1'b0);
+  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the frame running when ENC_EN cleared", enc_limit,
+           status);
+  check_encoded(id);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusEncBusy);
+
+  clear_irq();
+  accepted = tb_src_accepted();
+  id = tb_src_frame("ppm:glyphs", 13, FaultNone, 0, 0, 0);
+  wait_cycles(2000);
+  expect_true("no beat is taken while ENC_EN is clear", tb_src_accepted() == accepted);
+  expect_register(RegIrqStatus, 32'h0);
+  enable_encoder();
+  wait_irq(32'h1 << IrqEncDone, "ENC_DONE once ENC_EN is set again", enc_limit, status);
+  check_encoded(id);
   decode(1);
 endtask
 
@@ -991,6 +1028,7 @@ task automatic run_test();
     "noise": test_content('{"noise"}, 1'b1);
     "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
     "framing": test_framing();
+    "enable": test_enable();
     "axi_errors": test_axi_errors();
     "gaps": test_gaps();
     "reset": test_reset();
