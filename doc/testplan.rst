@@ -258,6 +258,10 @@ partial                  a two by two window, a refused window in another     I 
                          last frame new
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
+concurrent               three full frames back to back while the decoder     I 3.5, R5, S2,
+                         runs, every slice row of every decoded frame from    S3
+                         one of them or from the memory before, the last
+                         frame new
 decode_full              memory filled by the model with every mode, then     I 4.2, F 3
                          COMMIT and decoding
 bp_unsupported           the same in the build without block prediction,      I 3.8

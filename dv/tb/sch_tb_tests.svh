@@ -845,6 +845,46 @@ task automatic test_format_change();
   expect_register(RegStatus, 32'h0, 32'h1 << StatusFmtHold);
 endtask
 
+// Three full frames back to back while the decoder runs frame after frame.
+// Every slice row of every decoded frame must come wholly from one of them
+// or from the memory before.
+task automatic test_concurrent();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  string          images [$];
+  int             id;
+  int             start;
+  cfg = cfg_make(256, 64, 128, 8, 0, 8, 32'h000E_0000);
+  configure(cfg);
+  encode_image("ppm:testsrc");
+  tb_src_gaps(10);
+  tb_panel_timing(4, 16, 10);
+  void'(tb_dec_expect(1));
+  start = tb_panel_frames();
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  wait_panel_frames(start + 1, "the first decoded frame");
+  images = '{"ppm:drawtext", "ppm:zoneplate", "ppm:lines"};
+  foreach (images[index]) begin
+    id = tb_src_frame(images[index], 30 + index, FaultNone, 0, 0, 0);
+    void'(tb_dec_expect_frame(id, 0));
+  end
+  waiting_for = "ENC_FRAMES to count three frames";
+  forever begin
+    apb_read(RegEncFrames, status);
+    if (status >= 32'(enc_count + 3)) break;
+    wait_cycles(PollCycles);
+  end
+  void'(tb_check_memory(id));
+  expect_true("every frame was reconstructed", tb_enc_pending() == 0);
+  enc_count += 3;
+  start = tb_panel_frames();
+  wait_panel_frames(start + 2, "two frames after the last encode");
+  set_ctrl(1'b1, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("the last decoded frame shows the last encoded frame", tb_dec_last_newest() == 1);
+  expect_register(RegDecFrames, tb_panel_frames() - dec_base);
+endtask
+
 // =============================================================================
 // Throughput
 // =============================================================================
@@ -1034,6 +1074,7 @@ task automatic run_test();
     "reset": test_reset();
     "partial": test_partial();
     "format_change": test_format_change();
+    "concurrent": test_concurrent();
     "throughput_480":
     throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "ppm:testsrc");
     "throughput_64":
