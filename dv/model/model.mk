@@ -13,12 +13,15 @@ MODEL_OBJECT := $(MODEL_BUILD)/sch_model.o
 MODEL_TOOL   := $(MODEL_BUILD)/sch_fbc
 MODEL_TESTER := $(MODEL_BUILD)/model_test
 
-.PHONY: model model-test
+.PHONY: model model-test model-quality
 
 model: $(MODEL_TOOL) $(MODEL_TESTER)
 
 model-test: $(MODEL_TESTER)
 	$(MODEL_TESTER)
+
+model-quality: $(MODEL_TOOL)
+	BUILD=$(abspath $(BUILD)) $(MODEL_DIR)/../tests/quality.sh
 
 $(MODEL_OBJECT): $(MODEL_DIR)/sch_model.cpp $(MODEL_HEADER)
 	@mkdir -p $(MODEL_BUILD)

@@ -275,7 +275,8 @@ class RefDecoder {
       for (int step = 0; step < 4; ++step) {
         for (int sub = step == 0 ? 0 : 1; sub < 4; ++sub)
           while (fill_[sub] < (sub == 0 ? 20 : group_) && next_ < ns_) {
-            for (int j = 0; j < 48; ++j) stream_[sub].push_back(uint8_t(bit_of(mem_, base_, size_t(48 * next_ + j))));
+            for (int j = 0; j < 48; ++j)
+              stream_[sub].push_back(uint8_t(bit_of(mem_, base_, size_t(48 * next_ + j))));
             ++next_;
             fill_[sub] += 48;
           }
@@ -458,8 +459,9 @@ class RefDecoder {
           int64_t a[2][4];
           for (int f = 0; f < 4; ++f) {
             const int64_t mf = (f == 0 || f == 2) ? 23170 : 14654;
-            const int64_t sum_part = int64_t(level(value[c][4 * f + h])) * mf * (int64_t(1) << s[c]);
-            const int64_t diff_part = int64_t(level(value[c][4 * f + 2 + h])) * mf * (int64_t(1) << s[c]);
+            const int64_t step = mf * (int64_t(1) << s[c]);
+            const int64_t sum_part = int64_t(level(value[c][4 * f + h])) * step;
+            const int64_t diff_part = int64_t(level(value[c][4 * f + 2 + h])) * step;
             a[0][f] = sum_part + diff_part;
             a[1][f] = sum_part - diff_part;
           }
@@ -565,9 +567,11 @@ class RefDecoder {
             const int64_t mf = (f == 0 || f == 2) ? 23170 : 14654;
             const int64_t coefficient[2] = {t[0][f] + t[1][f], t[0][f] - t[1][f]};
             for (int d = 0; d < 2; ++d) {
-              const int64_t magnitude = (std::llabs(coefficient[d]) * mf + 21845 * (int64_t(1) << s[c])) /
-                                        (int64_t(1) << (16 + s[c]));
-              value[c][4 * f + 2 * d + h] = zigzag(int(coefficient[d] < 0 ? -magnitude : magnitude));
+              const int64_t magnitude =
+                  (std::llabs(coefficient[d]) * mf + 21845 * (int64_t(1) << s[c])) /
+                  (int64_t(1) << (16 + s[c]));
+              const int signed_level = int(coefficient[d] < 0 ? -magnitude : magnitude);
+              value[c][4 * f + 2 * d + h] = zigzag(signed_level);
             }
           }
         }
@@ -723,7 +727,8 @@ int compare_reference(const SchConfig& cfg, const std::vector<uint8_t>& mem,
     if (frame) {
       const auto& expected = ref.expected();
       for (size_t b = 0; b < blocks.size(); ++b)
-        if (!check.expect(expected[b].mode == blocks[b].mode && expected[b].param == blocks[b].param &&
+        if (!check.expect(expected[b].mode == blocks[b].mode &&
+                              expected[b].param == blocks[b].param &&
                               expected[b].bits == blocks[b].bits,
                           text("slice %d block %zu: decision gives mode %d param %d bits %d, "
                                "stream has mode %d param %d bits %d",
@@ -737,7 +742,9 @@ int compare_reference(const SchConfig& cfg, const std::vector<uint8_t>& mem,
       const BlockInfo& info = decoded[index++];
       bool same = info.slice == s && info.mode == block.mode && info.bits == block.bits &&
                   info.qp_rc == block.qp && info.param == block.param;
-      for (int i = 0; i < 16; ++i) same &= info.recon[i] == sch_pack_ycocg(block.rec[0][i], block.rec[1][i], block.rec[2][i]);
+      for (int i = 0; i < 16; ++i)
+        same &= info.recon[i] ==
+                sch_pack_ycocg(block.rec[0][i], block.rec[1][i], block.rec[2][i]);
       if (!check.expect(same, text("slice %d block %d: separate decoder gives mode %d bits %d "
                                    "QP %d, model mode %d bits %d QP %d",
                                    s, info.n, block.mode, block.bits, block.qp, info.mode,
@@ -1678,8 +1685,8 @@ void test_partial() {
       Frame merged = old_frame;
       for (int y = 0; y < cfg.slice_h; ++y)
         for (int x = 0; x < width; ++x)
-          merged.pixels[size_t(row * cfg.slice_h + y) * cfg.frame_w + size_t(col * cfg.slice_w + x)] =
-              input[size_t(y) * width + x];
+          merged.pixels[size_t(row * cfg.slice_h + y) * cfg.frame_w +
+                        size_t(col * cfg.slice_w + x)] = input[size_t(y) * width + x];
       std::vector<uint8_t> expected;
       sch_encode(cfg, merged.pixels, expected, nullptr);
       check.expect(updated == expected, "memory differs from a full encode of the merged frame");
@@ -1771,7 +1778,8 @@ std::vector<uint8_t> reference_mask_encode(const SchConfig& cfg, const Frame& fr
       int other = -1;
       bool qualifies = true;
       for (int i = 1; i < 16; ++i) {
-        const bool same0 = src[i][0] == src[0][0] && src[i][1] == src[0][1] && src[i][2] == src[0][2];
+        const bool same0 =
+            src[i][0] == src[0][0] && src[i][1] == src[0][1] && src[i][2] == src[0][2];
         if (same0) continue;
         if (other < 0) other = i;
         qualifies &= src[i][0] == src[other][0] && src[i][1] == src[other][1] &&
@@ -1815,7 +1823,8 @@ std::vector<uint8_t> reference_mask_encode(const SchConfig& cfg, const Frame& fr
           const int offset = c == 0 ? 0 : 1 << n;
           for (int color = 0; color < (other >= 0 ? 2 : 1); ++color) {
             const int value = src[color == 0 ? 0 : other][c] + offset;
-            for (int i = 0; i < comp_width(n, c); ++i) streams[size_t(1 + c)].push_back((value >> i) & 1);
+            for (int i = 0; i < comp_width(n, c); ++i)
+              streams[size_t(1 + c)].push_back((value >> i) & 1);
           }
           len[size_t(4 + 4 * c)] = comp_width(n, c) * (other >= 0 ? 2 : 1);
         }
@@ -1997,9 +2006,9 @@ void test_choices() {
                 for (int c = 0; c < 3; ++c)
                   sad += std::abs(src[c] - at(c, 2 * row - 2 + (i >> 3), x0 + (i & 7) + o));
               }
-              const bool better = best_sad < 0 || sad < best_sad ||
-                                  (sad == best_sad && (std::abs(o) < std::abs(best) ||
-                                                       (std::abs(o) == std::abs(best) && o < best)));
+              const bool nearer = std::abs(o) < std::abs(best) ||
+                                  (std::abs(o) == std::abs(best) && o < best);
+              const bool better = best_sad < 0 || sad < best_sad || (sad == best_sad && nearer);
               if (better) {
                 best_sad = sad;
                 best = o;
