@@ -273,9 +273,12 @@ hold.
 * With ``PARTIAL``, the window lies inside the frame's slices and its first
   column and row are not above its last.
 
-``STATUS.CFG_OK`` shows whether the registers as they stand are legal.
-``COMMIT`` with an illegal configuration is ignored and sets
-``CFG_REFUSED``.
+``STATUS.CFG_OK`` shows whether the registers as they stand are legal. The
+check runs again after a write to ``FRAME_SIZE``, ``SLICE_SIZE``, ``FORMAT``,
+``WIN_COL`` or ``WIN_ROW`` or a change of ``PARTIAL``, and takes 8 clocks,
+during which
+``CFG_OK`` reads 0, no SOF is taken and a ``COMMIT`` waits. ``COMMIT`` with
+an illegal configuration is ignored and sets ``CFG_REFUSED``.
 
 3.7 Reset
 ---------
