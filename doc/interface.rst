@@ -276,8 +276,7 @@ hold.
 ``STATUS.CFG_OK`` shows whether the registers as they stand are legal. The
 check runs again after a write to ``FRAME_SIZE``, ``SLICE_SIZE``, ``FORMAT``,
 ``WIN_COL`` or ``WIN_ROW`` or a change of ``PARTIAL``, and takes 8 clocks,
-during which
-``CFG_OK`` reads 0, no SOF is taken and a ``COMMIT`` waits. ``COMMIT`` with
+during which ``CFG_OK`` reads 0, no SOF is taken and a ``COMMIT`` waits. ``COMMIT`` with
 an illegal configuration is ignored and sets ``CFG_REFUSED``.
 
 3.7 Reset
