@@ -25,6 +25,7 @@ module sch_ingest_frame
     Refused,
     Run,
     Cut,
+    CutLast,
     Pad,
     Fill
   } state_e;
@@ -139,7 +140,7 @@ module sch_ingest_frame
             beat_count_next = '0;
             line_count_next = line_count + 1'b1;
             if (frame_end) begin
-              state_next = Idle;
+              state_next = held_eol ? Idle : CutLast;
             end else if (!held_eol) begin
               state_next = Cut;
             end
@@ -167,6 +168,20 @@ module sch_ingest_frame
         end else if (port_sof) begin
           early_now  = 1'b1;
           state_next = Fill;
+        end
+      end
+
+      // The frame is complete, but its last line runs on to its EOL, so the
+      // rest of that line is cut as a long line. An SOF ends the cut.
+      CutLast: begin
+        if (held_valid) begin
+          held_pop = 1'b1;
+          long_now = !cut_reported;
+          if (held_eol) begin
+            state_next = Idle;
+          end
+        end else if (port_sof) begin
+          state_next = Idle;
         end
       end
 
@@ -202,7 +217,7 @@ module sch_ingest_frame
       state        <= state_next;
       beat_count   <= beat_count_next;
       line_count   <= line_count_next;
-      cut_reported <= (state == Cut) && (cut_reported || held_valid);
+      cut_reported <= (state == Cut || state == CutLast) && (cut_reported || held_valid);
     end
   end
 
@@ -225,7 +240,7 @@ module sch_ingest_frame
       !reader_busy;
   // no input while a short line is padded
   assign data_ok = pad_load ? 1'b0 :
-      (idle_like || frame_ending) ? ctl.enc_en : (state == Run || state == Cut);
+      (idle_like || frame_ending || state == CutLast) ? ctl.enc_en : (state == Run || state == Cut);
 
   assign tready = rst_n && (!held_valid || held_pop) && (s_axis.tuser[TuserSof] ? sof_ok : data_ok);
   assign take = s_axis.tvalid && tready && s_axis.tuser[TuserSof];

@@ -377,7 +377,8 @@ module sch_ingest_tb
     ModelIdle,
     ModelRefused,
     ModelRun,
-    ModelCut
+    ModelCut,
+    ModelCutLast
   } model_state_e;
 
   typedef struct {
@@ -528,7 +529,8 @@ module sch_ingest_tb
     if (model_x == model_w) begin
       line_done();
       if (model_y == model_h) begin
-        model_state = ModelIdle;
+        model_state        = b.eol ? ModelIdle : ModelCutLast;
+        model_cut_reported = 1'b0;
       end else if (!b.eol) begin
         model_state        = ModelCut;
         model_cut_reported = 1'b0;
@@ -583,6 +585,20 @@ module sch_ingest_tb
       ModelRun: begin
         if (b.sof) fail("SOF accepted inside a frame");
         model_data(b);
+      end
+      // the frame is complete and its long last line is cut up to its EOL;
+      // an SOF ends the cut and starts the next frame
+      ModelCutLast: begin
+        if (b.sof) begin
+          model_state = ModelIdle;
+          model_beat(b);
+        end else begin
+          if (!model_cut_reported) begin
+            expected_events[EvLong]++;
+            model_cut_reported = 1'b1;
+          end
+          if (b.eol) model_state = ModelIdle;
+        end
       end
       default: begin
         if (b.sof) fail("SOF accepted inside a cut line");
