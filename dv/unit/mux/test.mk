@@ -1,0 +1,25 @@
+# =============================================================================
+# test.mk : substream multiplexer unit tests
+# =============================================================================
+
+MUX_TB_LIST := dv/unit/mux/sch_mux_tb.f
+
+UNIT_TESTS += mux_random_1 mux_random_2 mux_random_3 mux_random_no10 mux_narrow mux_narrow_8bit \
+  mux_long mux_tiny mux_reset mux_large mux_back_to_back mux_skew mux_overrun mux_random_start \
+  mux_verilator
+
+TEST_mux_random_1     = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,61,SCENARIO=0 FRAMES=16)
+TEST_mux_random_2     = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,62,SCENARIO=0 FRAMES=16)
+TEST_mux_random_3     = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,63,SCENARIO=0 FRAMES=16)
+TEST_mux_random_no10  = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,64,SCENARIO=0 FRAMES=16 SCH_HAS_10BIT=0)
+TEST_mux_narrow       = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,65,SCENARIO=1 FRAMES=4)
+TEST_mux_narrow_8bit  = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,66,SCENARIO=7 FRAMES=2)
+TEST_mux_long         = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,67,SCENARIO=2 FRAMES=8)
+TEST_mux_tiny         = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,68,SCENARIO=3 FRAMES=16)
+TEST_mux_reset        = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,69,SCENARIO=4 FRAMES=16)
+TEST_mux_large        = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,70,SCENARIO=5 FRAMES=3)
+TEST_mux_back_to_back = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,71,SCENARIO=6 FRAMES=24)
+TEST_mux_skew         = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,72,SCENARIO=8 FRAMES=16)
+TEST_mux_overrun      = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,73,SCENARIO=9 FRAMES=16)
+TEST_mux_random_start = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,74,SCENARIO=4 FRAMES=8,sch_mux)
+TEST_mux_verilator    = $(call verilator_cmd,$(MUX_TB_LIST),sch_mux_tb,75,SCENARIO=0 FRAMES=8,mux)

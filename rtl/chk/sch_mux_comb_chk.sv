@@ -1,0 +1,112 @@
+// =============================================================================
+// sch_mux_comb_chk.sv : write combiner sequencing checker
+// =============================================================================
+
+module sch_mux_comb_chk
+  import sch_pkg::*;
+  import sch_mux_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic               [ BeatOffW-1:0] slice_beats,
+    input logic               [          1:0] mode_current,
+    input logic               [          1:0] mode_other,
+    input logic                               current,
+    input logic                               flush_bank,
+    input logic               [ SubCount-1:0] done,
+    input logic               [ SubCount-1:0] word_ready,
+    input logic                               seg_valid,
+    input logic                               seg_last,
+    input logic                               short_valid,
+    input logic                               zero_push_valid,
+    input sch_mux_zero_kind_e                 zero_kind,
+    input logic               [ BeatOffW-1:0] zero_beat,
+    input logic               [ BeatOffW-1:0] zero_beats,
+    input logic                               cmd_push,
+    input sch_wr_cmd_e                        cmd_kind,
+    input logic               [ BeatOffW-1:0] cmd_beat,
+    input logic               [BurstLenW-1:0] cmd_len,
+    input logic                               beat_push,
+    input logic                               beat_last
+);
+
+  // bank modes, in the order of the combiner's enum
+  localparam logic [1:0] Idle = 2'd0;
+  localparam logic [1:0] Run = 2'd1;
+
+  // ===========================================================================
+  // Segment sequence
+  // ===========================================================================
+
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid && mode_current == Idle |-> !seg_last)
+  else $error("%m: segment end waits while no segment runs");
+
+  a_end_when_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seg_valid && mode_current == Run |-> seg_last)
+  else $error("%m: segment start arrives while a segment runs");
+
+  a_one_closing :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_current == Idle || mode_current == Run)
+  else $error("%m: the bank that takes words is still closing");
+
+  a_closing_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_other != Idle && mode_other != Run |-> flush_bank != current)
+  else $error("%m: closing bank is not the one being flushed");
+
+  for (genvar p = 0; p < SubCount; p++) begin : g_port
+    a_done_holds :
+    assert property (@(posedge clk) disable iff (!rst_n) done[p] |-> !word_ready[p])
+    else $error("%m: port %0d takes words after its segment end", p);
+  end
+
+  // ===========================================================================
+  // Bursts
+  // ===========================================================================
+
+  int unsigned owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= 0;
+    end else if (cmd_push && cmd_kind == WrData) begin
+      owed <= 32'(cmd_len) + 1;
+    end else if (beat_push) begin
+      owed <= owed - 1;
+    end
+  end
+
+  a_burst_after_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_push && cmd_kind == WrData |-> owed == 0 && !beat_push)
+  else $error("%m: data command before the last burst's beats");
+
+  a_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> owed != 0)
+  else $error("%m: beat with no data command");
+
+  a_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_last == (owed == 1))
+  else $error("%m: last flag wrong with %0d beats owed", owed);
+
+  a_cmd_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_push && (cmd_kind == WrData || cmd_kind == WrZero) |->
+      32'(cmd_beat) + 32'(cmd_len) + 1 <= 32'(slice_beats))
+  else $error("%m: burst runs past the slice region");
+
+  a_zero_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_push_valid && zero_kind == ZeroFill |->
+      zero_beats != '0 && 32'(zero_beat) + 32'(zero_beats) == 32'(slice_beats))
+  else $error("%m: zero fill does not end at the region end");
+
+  a_row_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      zero_push_valid && zero_kind == ZeroRowEnd |-> !short_valid)
+  else $error("%m: row end queued before a short burst");
+
+endmodule

@@ -1,0 +1,406 @@
+// =============================================================================
+// sch_mux.sv : substream multiplexer and write combiner
+// =============================================================================
+
+module sch_mux
+  import sch_pkg::*;
+  import sch_mux_pkg::*;
+#(
+    parameter bit SCH_HAS_10BIT = 1'b1,
+    parameter int WINDOW_LINES  = 8,
+    parameter int BALANCE_DEPTH = 4,
+    parameter int SEGMENT_DEPTH = 4,
+    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
+    parameter int OUTPUT_DEPTH  = 2
+) (
+    input logic           clk,
+    input logic           rst_n,
+          sch_step_if.dst step,
+          sch_cfg_if.dst  cfg,
+          sch_wr_if.src   wr
+);
+
+  localparam int HdrEntryW = 1 + QueueCountW + HdrQueueDepth * (WordW + SlotW);
+  localparam int CompEntryW = 1 + QueueCountW + CompQueueDepth * (WordW + SlotW);
+  localparam int SegW = $bits(sch_mux_seg_t);
+  localparam int CmdW = $bits(sch_mux_cmd_t);
+  localparam int BeatEntryW = $bits(sch_mux_beat_t);
+
+  // ===========================================================================
+  // Step register
+  // ===========================================================================
+
+  logic                                    alive;
+  logic                                    held;
+  logic                                    fire;
+  logic [ SliceIdxW-1:0]                   held_slice;
+  logic [ SliceColW-1:0]                   held_col;
+  logic [ SliceRowW-1:0]                   held_row;
+  logic                                    held_first_block;
+  logic                                    held_seg_first;
+  logic                                    held_seg_last;
+  logic                                    held_slice_last;
+  logic                                    held_row_last;
+  logic                                    held_frame_last;
+  logic [           1:0]                   held_step;
+  logic [HdrMaxBits-1:0]                   held_hdr;
+  logic [   HdrLenW-1:0]                   held_hdr_len;
+  logic [ CompCount-1:0][GroupMaxBits-1:0] held_data;
+  logic [ CompCount-1:0][   GroupLenW-1:0] held_len;
+
+  assign step.ready = alive && (!held || fire);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+      held  <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+      if (step.ready) begin
+        held <= step.valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step.valid && step.ready) begin
+      held_slice       <= step.tag.slice;
+      held_col         <= step.tag.slice_col;
+      held_row         <= step.tag.slice_row;
+      held_first_block <= step.tag.n == '0;
+      held_seg_first   <= step.tag.seg_first;
+      held_seg_last    <= step.tag.seg_last;
+      held_slice_last  <= step.tag.slice_last;
+      held_row_last    <= step.tag.row_last;
+      held_frame_last  <= step.tag.frame_last;
+      held_step        <= step.step;
+      held_hdr         <= step.hdr;
+      held_hdr_len     <= step.hdr_len;
+      held_data        <= step.data;
+      held_len         <= step.len;
+    end
+  end
+
+  logic slice_start;
+  logic segment_start;
+  logic segment_end;
+  logic slice_end;
+
+  assign slice_start   = held_first_block && held_step == 2'd0;
+  assign segment_start = held_seg_first && held_step == 2'd0;
+  assign segment_end   = held_seg_last && held_step == 2'd3;
+  assign slice_end     = held_slice_last && held_step == 2'd3;
+
+  // ===========================================================================
+  // Slot model and funnels
+  // ===========================================================================
+
+  logic [     SubCount-1:0][               1:0]            grant;
+  logic [     SubCount-1:0][         SlotW-1:0]            first_slot;
+  logic [        SlotW-1:0]                                slot_before;
+  logic [        SlotW-1:0]                                slot_after;
+  logic [     SubCount-1:0]                                oldest_valid;
+  logic [     SubCount-1:0][         SlotW-1:0]            oldest_slot;
+  logic [     SubCount-1:0][   QueueCountW-1:0]            made_count;
+  logic [HdrQueueDepth-1:0][         WordW-1:0]            hdr_words;
+  logic [HdrQueueDepth-1:0][         SlotW-1:0]            hdr_slots;
+  logic [    CompCount-1:0][CompQueueDepth-1:0][WordW-1:0] comp_words;
+  logic [    CompCount-1:0][CompQueueDepth-1:0][SlotW-1:0] comp_slots;
+
+  sch_mux_slots #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT)
+  ) u_slots (
+      .clk        (clk),
+      .fire       (fire),
+      .slice_col  (held_col),
+      .slice_start(slice_start),
+      .step       (held_step),
+      .hdr_len    (held_hdr_len),
+      .len        (held_len),
+      .budget     (cfg.fmt.budget),
+      .depth10    (cfg.fmt.depth10),
+      .grant      (grant),
+      .first_slot (first_slot),
+      .slot_before(slot_before),
+      .slot_after (slot_after)
+  );
+
+  sch_mux_funnel #(
+      .CHUNK_BITS  (HdrMaxBits),
+      .LENGTH_WIDTH(HdrLenW),
+      .QUEUE_DEPTH (HdrQueueDepth)
+  ) u_hdr_funnel (
+      .clk         (clk),
+      .fire        (fire),
+      .slice_col   (held_col),
+      .slice_start (slice_start),
+      .slice_end   (slice_end),
+      .chunk       (held_hdr),
+      .length      (held_step == 2'd0 ? held_hdr_len : '0),
+      .grant       (grant[SubH]),
+      .first_slot  (first_slot[SubH]),
+      .oldest_valid(oldest_valid[SubH]),
+      .oldest_slot (oldest_slot[SubH]),
+      .word_count  (made_count[SubH]),
+      .words       (hdr_words),
+      .slots       (hdr_slots)
+  );
+
+  for (genvar c = 0; c < CompCount; c++) begin : g_comp
+    sch_mux_funnel #(
+        .CHUNK_BITS  (GroupMaxBits),
+        .LENGTH_WIDTH(GroupLenW),
+        .QUEUE_DEPTH (CompQueueDepth)
+    ) u_funnel (
+        .clk         (clk),
+        .fire        (fire),
+        .slice_col   (held_col),
+        .slice_start (slice_start),
+        .slice_end   (slice_end),
+        .chunk       (held_data[c]),
+        .length      (held_len[c]),
+        .grant       (grant[c+1]),
+        .first_slot  (first_slot[c+1]),
+        .oldest_valid(oldest_valid[c+1]),
+        .oldest_slot (oldest_slot[c+1]),
+        .word_count  (made_count[c+1]),
+        .words       (comp_words[c]),
+        .slots       (comp_slots[c])
+    );
+  end
+
+  // The window of a segment restarts at its oldest waiting component slot.
+  logic [SlotW-1:0] restart_slot;
+
+  always_comb begin
+    restart_slot = slot_before;
+    for (int s = 1; s < SubCount; s++) begin
+      if (oldest_valid[s] && oldest_slot[s] < restart_slot) begin
+        restart_slot = oldest_slot[s];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Balance and segment FIFOs
+  // ===========================================================================
+
+  // FIFO levels are left open, since flow control uses the ready signals only.
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  logic         [SubCount-1:0]                                push_ready;
+  logic         [SubCount-1:0]                                word_valid;
+  logic         [SubCount-1:0]                                word_ready;
+  logic         [SubCount-1:0]                                word_last;
+  logic         [SubCount-1:0][   QueueCountW-1:0]            word_count;
+  logic         [SubCount-1:0][CompQueueDepth-1:0][WordW-1:0] word_data;
+  logic         [SubCount-1:0][CompQueueDepth-1:0][SlotW-1:0] word_slot;
+  logic                                                       seg_push_ready;
+  logic                                                       seg_valid;
+  logic                                                       seg_ready;
+  logic         [    SegW-1:0]                                seg_data;
+  sch_mux_seg_t                                               seg_entry;
+
+  assign fire = held && &push_ready && seg_push_ready;
+
+  logic [HdrEntryW-1:0] hdr_in;
+  logic [HdrEntryW-1:0] hdr_out;
+
+  assign hdr_in = {segment_end, made_count[SubH], hdr_slots, hdr_words};
+
+  sch_fifo #(
+      .WIDTH(HdrEntryW),
+      .DEPTH(BALANCE_DEPTH)
+  ) u_hdr_balance (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire && (made_count[SubH] != '0 || segment_end)),
+      .in_ready (push_ready[SubH]),
+      .in_data  (hdr_in),
+      .out_valid(word_valid[SubH]),
+      .out_ready(word_ready[SubH]),
+      .out_data (hdr_out),
+      .count    ()
+  );
+
+  always_comb begin
+    logic [HdrQueueDepth-1:0][WordW-1:0] words;
+    logic [HdrQueueDepth-1:0][SlotW-1:0] slots;
+    {word_last[SubH], word_count[SubH], slots, words} = hdr_out;
+    word_data[SubH] = '0;
+    word_slot[SubH] = '0;
+    for (int k = 0; k < HdrQueueDepth; k++) begin
+      word_data[SubH][k] = words[k];
+      word_slot[SubH][k] = slots[k];
+    end
+  end
+
+  for (genvar c = 0; c < CompCount; c++) begin : g_balance
+    logic [CompEntryW-1:0] comp_in;
+    logic [CompEntryW-1:0] comp_out;
+
+    assign comp_in = {segment_end, made_count[c+1], comp_slots[c], comp_words[c]};
+
+    sch_fifo #(
+        .WIDTH(CompEntryW),
+        .DEPTH(BALANCE_DEPTH)
+    ) u_balance (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (fire && (made_count[c+1] != '0 || segment_end)),
+        .in_ready (push_ready[c+1]),
+        .in_data  (comp_in),
+        .out_valid(word_valid[c+1]),
+        .out_ready(word_ready[c+1]),
+        .out_data (comp_out),
+        .count    ()
+    );
+
+    assign {word_last[c+1], word_count[c+1], word_slot[c+1], word_data[c+1]} = comp_out;
+  end
+
+  sch_mux_seg_t seg_in;
+
+  always_comb begin
+    seg_in.last       = segment_end;
+    seg_in.slice      = held_slice;
+    seg_in.row        = held_row;
+    seg_in.slot       = segment_end ? slot_after : restart_slot;
+    seg_in.slice_last = slice_end;
+    seg_in.row_last   = held_row_last && segment_end;
+    seg_in.frame_last = held_frame_last && segment_end;
+  end
+
+  sch_fifo #(
+      .WIDTH(SegW),
+      .DEPTH(SEGMENT_DEPTH)
+  ) u_segments (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fire && (segment_start || segment_end)),
+      .in_ready (seg_push_ready),
+      .in_data  (seg_in),
+      .out_valid(seg_valid),
+      .out_ready(seg_ready),
+      .out_data (seg_data),
+      .count    ()
+  );
+
+  assign seg_entry = sch_mux_seg_t'(seg_data);
+
+  // ===========================================================================
+  // Write combiner and zero queue
+  // ===========================================================================
+
+  logic          zero_push_valid;
+  logic          zero_push_ready;
+  sch_mux_zero_t zero_push;
+  logic          zero_offer_valid;
+  sch_mux_cmd_t  zero_offer;
+  logic          zero_take;
+  logic          zero_idle;
+  logic          cmd_push;
+  logic          cmd_space;
+  sch_mux_cmd_t  cmd;
+  logic          beat_push;
+  logic          beat_space;
+  sch_mux_beat_t beat;
+
+  sch_mux_comb #(
+      .WINDOW_LINES(WINDOW_LINES)
+  ) u_comb (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .slice_beats     (cfg.fmt.slice_beats),
+      .word_valid      (word_valid),
+      .word_ready      (word_ready),
+      .word_last       (word_last),
+      .word_count      (word_count),
+      .word_data       (word_data),
+      .word_slot       (word_slot),
+      .seg_valid       (seg_valid),
+      .seg_ready       (seg_ready),
+      .seg             (seg_entry),
+      .zero_push_valid (zero_push_valid),
+      .zero_push_ready (zero_push_ready),
+      .zero_push       (zero_push),
+      .zero_offer_valid(zero_offer_valid),
+      .zero_offer      (zero_offer),
+      .zero_take       (zero_take),
+      .zero_idle       (zero_idle),
+      .cmd_push        (cmd_push),
+      .cmd_space       (cmd_space),
+      .cmd             (cmd),
+      .beat_push       (beat_push),
+      .beat_space      (beat_space),
+      .beat            (beat)
+  );
+
+  sch_mux_zero #(
+      .DEPTH(ZERO_DEPTH)
+  ) u_zero (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push_valid (zero_push_valid),
+      .push_ready (zero_push_ready),
+      .push_entry (zero_push),
+      .offer_valid(zero_offer_valid),
+      .offer      (zero_offer),
+      .take       (zero_take),
+      .idle       (zero_idle),
+      .count      ()
+  );
+
+  // ===========================================================================
+  // Output queues
+  // ===========================================================================
+
+  logic          [      CmdW-1:0] cmd_out;
+  logic          [BeatEntryW-1:0] beat_out;
+  sch_mux_cmd_t                   cmd_head;
+  sch_mux_beat_t                  beat_head;
+
+  sch_fifo #(
+      .WIDTH(CmdW),
+      .DEPTH(OUTPUT_DEPTH)
+  ) u_cmd_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_push),
+      .in_ready (cmd_space),
+      .in_data  (cmd),
+      .out_valid(wr.cmd_valid),
+      .out_ready(wr.cmd_ready),
+      .out_data (cmd_out),
+      .count    ()
+  );
+
+  sch_fifo #(
+      .WIDTH(BeatEntryW),
+      .DEPTH(OUTPUT_DEPTH)
+  ) u_beat_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_push),
+      .in_ready (beat_space),
+      .in_data  (beat),
+      .out_valid(wr.w_valid),
+      .out_ready(wr.w_ready),
+      .out_data (beat_out),
+      .count    ()
+  );
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign cmd_head     = sch_mux_cmd_t'(cmd_out);
+  assign beat_head    = sch_mux_beat_t'(beat_out);
+  assign wr.cmd_type  = cmd_head.kind;
+  assign wr.cmd_slice = cmd_head.slice;
+  assign wr.cmd_row   = cmd_head.row;
+  assign wr.cmd_beat  = cmd_head.beat;
+  assign wr.cmd_len   = cmd_head.len;
+  assign wr.w_data    = beat_head.data;
+  assign wr.w_strb    = beat_head.strb;
+  assign wr.w_last    = beat_head.last;
+
+endmodule
