@@ -225,7 +225,8 @@ regs                     reset value of every register and of unmapped        I 
                          CFG_OK, W1C and ``irq``, reset restoring the map
 cfg_check                CFG_OK at and below the smallest SLICE_H of every    I 3.6, F 6.1,
                          rate for widths 64 to 1920, and each further         R3
-                         legality rule, also against the model
+                         legality rule, also against the model, CFG_OK low
+                         during the check after a write
 rate6, rate8, rate10     each rate with four images, random QP_INIT           F 1.2
 slices                   1, 2, 3, 4, 15, 29 and 30 slices per row, a base     I 2.2, F 2.1
                          that wraps at 2^32

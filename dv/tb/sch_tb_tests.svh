@@ -195,12 +195,14 @@ task automatic test_regs();
   apb_write(RegCtrl, 32'h0);
   expect_register(RegCtrl, 32'h0);
 
-  // CFG_OK follows the registers as they stand, COMMIT of an illegal set is refused.
+  // CFG_OK follows the registers as they stand, after the check that each
+  // write starts. COMMIT waits for the check and an illegal set is refused.
   apb_write(RegSliceSize, {4'h0, 12'd4, 4'h0, 12'd64});
+  wait_cycles(CfgCheckClocks);
   expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
   apb_write(RegIrqEnable, 32'h1 << IrqCfgRefused);
   commit();
-  wait_cycles(2);
+  wait_cycles(CfgCheckClocks);
   expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
   expect_true("irq is high with CFG_REFUSED enabled", irq === 1'b1);
   apb_write(RegIrqStatus, 32'h0);
@@ -210,9 +212,14 @@ task automatic test_regs();
   wait_cycles(1);
   expect_true("irq is low after the clear", irq === 1'b0);
   apb_write(RegSliceSize, reg_reset(RegSliceSize, 1'b1, 1'b1));
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  wait_cycles(CfgCheckClocks);
   expect_register(RegStatus, 32'h1 << StatusCfgOk);
   apb_write(RegFormat, 32'h0000_04A1);
+  wait_cycles(CfgCheckClocks);
   expect_register(RegStatus, (SCH_HAS_10BIT != 0) << StatusCfgOk, 32'h1 << StatusCfgOk);
+  apb_write(RegFormat, reg_reset(RegFormat, 1'b1, 1'b1));
+  wait_cycles(CfgCheckClocks);
 
   // Reset returns every register to its reset value.
   apb_write(RegIrqEnable, IrqAll);
@@ -232,11 +239,12 @@ task automatic cfg_ok_case(input tb_cfg_t cfg, input bit legal, input string wha
 endtask
 
 task automatic test_cfg_check();
-  tb_cfg_t cfg;
-  int      widths    [$];
-  int      rates     [$];
-  int      height;
-  bit      has_10bit;
+  logic    [31:0] status;
+  tb_cfg_t        cfg;
+  int             widths    [$];
+  int             rates     [$];
+  int             height;
+  bit             has_10bit;
   has_10bit = SCH_HAS_10BIT != 0;
   widths = '{64, 72, 80, 88, 96, 136, 144, 160, 168, 480, 1920};
   rates = '{6, 8, 10};
@@ -255,6 +263,18 @@ task automatic test_cfg_check();
 
   cfg = cfg_make(256, 64, 128, 16, 0, 8, '0);
   cfg_ok_case(cfg, 1'b1, "a plain frame");
+  for (int gap = 0; gap < CfgCheckClocks + 4; gap += 2) begin
+    apb_write(RegSliceSize, slice_size_word(cfg));
+    wait_cycles(gap);
+    apb_read(RegStatus, status);
+    // The read samples STATUS gap + 3 clocks after the write took effect.
+    if (gap + 3 <= CfgCheckClocks - 3)
+      expect_true($sformatf("CFG_OK reads 0 %0d clocks after a write", gap + 3),
+                  !status[StatusCfgOk]);
+    else if (gap + 3 >= CfgCheckClocks + 3)
+      expect_true($sformatf("CFG_OK reads 1 %0d clocks after a write", gap + 3),
+                  status[StatusCfgOk]);
+  end
   cfg.frame_w = 260;
   cfg_ok_case(cfg, 1'b0, "FRAME_W not a multiple of 8");
   cfg.frame_w = 56;
@@ -438,7 +458,7 @@ task automatic test_min_slice();
   clear_irq();
   apb_write(RegSliceSize, {4'h0, 12'd2, 4'h0, 12'd64});
   commit();
-  wait_cycles(2);
+  wait_cycles(CfgCheckClocks);
   expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
   decode(1);
 endtask

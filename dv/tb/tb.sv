@@ -14,6 +14,7 @@ module tb #(
 
   localparam int ClockHalf = 5;
   localparam int PollCycles = 16;
+  localparam int CfgCheckClocks = 8;
 
   // ===========================================================================
   // Ports of the design
@@ -403,6 +404,7 @@ module tb #(
     if (ctrl_value[CtrlPartial] != cfg.partial)
       set_ctrl(ctrl_value[CtrlEncEn], ctrl_value[CtrlDecEn], cfg.partial);
     tell_models(cfg);
+    wait_cycles(CfgCheckClocks);
   endtask
 
   function automatic void tell_models(tb_cfg_t cfg);
