@@ -8,6 +8,9 @@ MODEL_BUILD ?= $(BUILD)/model
 MODEL_CXX   ?= g++
 MODEL_FLAGS ?= -std=c++17 -O2 -Wall -Wextra
 
+QUALITY_SIZE     ?= 1920x1080
+QUALITY_SETTINGS ?=
+
 MODEL_HEADER := $(MODEL_DIR)/sch_model.h
 MODEL_OBJECT := $(MODEL_BUILD)/sch_model.o
 MODEL_TOOL   := $(MODEL_BUILD)/sch_fbc
@@ -21,7 +24,7 @@ model-test: $(MODEL_TESTER)
 	$(MODEL_TESTER)
 
 model-quality: $(MODEL_TOOL)
-	BUILD=$(abspath $(BUILD)) $(MODEL_DIR)/../tests/quality.sh
+	BUILD=$(abspath $(BUILD)) $(MODEL_DIR)/../tests/quality.sh $(QUALITY_SIZE) "$(QUALITY_SETTINGS)"
 
 $(MODEL_OBJECT): $(MODEL_DIR)/sch_model.cpp $(MODEL_HEADER)
 	@mkdir -p $(MODEL_BUILD)

@@ -779,6 +779,9 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
   unsigned mask = cfg.mode_mask | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
   if (!cfg.has_bp) mask &= ~SCH_MASK_BP;
 
+  // Every candidate builder writes all the fields it uses, so the
+  // candidates are kept across blocks to save clearing them.
+  Block candidate[5];
   for (int n = 0; n < slice.nb(); ++n) {
     slice.start_block(n);
     int src[3][16];
@@ -788,7 +791,11 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
                               slice.x0() + (i & 7)];
 
     // Candidates in tie order
-    Block candidate[5];
+    for (Block& block : candidate) {
+      block.flag = 0;
+      block.param = 0;
+      block.map = 0;
+    }
     bool offered[5] = {false, false, false, false, false};
     offered[0] = flat_block(fmt, src, candidate[0]);
     const bool qualifies = offered[0];
