@@ -214,7 +214,9 @@ module sch_mux_tb
       end
       default: ;
     endcase
-    // frames are at least 64 pixels wide
+    // frames are 64 to 1920 pixels wide
+    if (last_w > slice_w) last_w = 8 * $urandom_range(slice_w / 8, 1);
+    if ((spr - 1) * slice_w + last_w > 1920) spr = (1920 - last_w) / slice_w + 1;
     if ((spr - 1) * slice_w + last_w < 64) last_w = 64 - (spr - 1) * slice_w;
     geo = new(depth, bpp, slice_w, slice_h, (spr - 1) * slice_w + last_w, sr * slice_h);
     return geo;
