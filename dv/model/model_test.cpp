@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -2105,13 +2106,43 @@ void test_rate_control() {
 void test_speed() {
   SchConfig cfg;
   const Frame frame = make_frame(1920, 1080, 8, kMixed, 16);
-  std::vector<uint8_t> mem;
-  const std::clock_t start = std::clock();
-  sch_encode(cfg, frame.pixels, mem, nullptr);
-  const double seconds = double(std::clock() - start) / CLOCKS_PER_SEC;
-  std::printf("encode of 1920x1080 at 8 bpp: %.3f s of CPU time\n", seconds);
-  Check check("1920x1080 encode takes less than a second");
-  check.expect(seconds < 1.0, text("%.3f s", seconds));
+  std::vector<uint8_t> parallel;
+  std::vector<BlockInfo> parallel_blocks;
+  const auto start = std::chrono::steady_clock::now();
+  sch_encode(cfg, frame.pixels, parallel, &parallel_blocks);
+  const double wall =
+      std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+
+  SchConfig single = cfg;
+  single.threads = 1;
+  std::vector<uint8_t> serial;
+  std::vector<BlockInfo> serial_blocks;
+  const std::clock_t begin = std::clock();
+  sch_encode(single, frame.pixels, serial, &serial_blocks);
+  const double cpu = double(std::clock() - begin) / CLOCKS_PER_SEC;
+  std::printf("encode of 1920x1080 at 8 bpp: %.3f s wall on all cores, %.3f s CPU in one thread\n",
+              wall, cpu);
+  {
+    Check check("1920x1080 encode in one thread takes less than a second of CPU time");
+    check.expect(cpu < 1.0, text("%.3f s", cpu));
+  }
+
+  Check check("threads give the same result as one thread");
+  check.expect(parallel == serial, "memory images differ");
+  bool same = parallel_blocks.size() == serial_blocks.size();
+  for (size_t i = 0; same && i < serial_blocks.size(); ++i)
+    same = parallel_blocks[i].slice == serial_blocks[i].slice &&
+           parallel_blocks[i].n == serial_blocks[i].n &&
+           parallel_blocks[i].bits == serial_blocks[i].bits;
+  check.expect(same, "block lists differ");
+  std::vector<uint32_t> out_parallel;
+  std::vector<uint32_t> out_serial;
+  std::vector<BlockInfo> decoded;
+  bool overrun = false;
+  sch_decode(cfg, parallel, out_parallel, &decoded, &overrun);
+  sch_decode(single, parallel, out_serial, nullptr, &overrun);
+  check.expect(out_parallel == out_serial, "decoded frames differ");
+  check.expect(decoded.size() == serial_blocks.size(), "decoded block count");
 }
 
 }  // namespace

@@ -4,7 +4,7 @@
 
 #include <algorithm>
 #include <cctype>
-#include <ctime>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -190,6 +190,7 @@ bool apply_setting(SchConfig& cfg, Explicit& given, const std::string& key,
   else if (key == "win_row1") cfg.win_row1 = int(v);
   else if (key == "mode_mask") cfg.mode_mask = unsigned(v);
   else if (key == "has_bp") cfg.has_bp = v != 0;
+  else if (key == "threads") cfg.threads = int(v);
   else if (key == "lambda" || key == "th" || key == "qp") {
     const size_t size = key == "lambda" ? 20 : 16;
     if (list.size() != size) {
@@ -225,7 +226,7 @@ void usage() {
                "  roundtrip PPM to PPM through the encoder and decoder\n"
                "keys: frame_w frame_h slice_w slice_h(number|auto) depth bpp "
                "qp_init fm_base partial win_col0 win_col1 win_row0 win_row1 "
-               "mode_mask(number|transform+dpcm+bp+midpoint+flat) has_bp, "
+               "mode_mask(number|transform+dpcm+bp+midpoint+flat) has_bp threads, "
                "lambda (20 values) th and qp (16 values) separated by ':'\n";
 }
 
@@ -243,7 +244,7 @@ void print_stats(const SchConfig& cfg, const std::vector<BlockInfo>& blocks,
     qp += block.qp_rc;
   }
   const double total = blocks.empty() ? 1.0 : double(blocks.size());
-  std::fprintf(stderr, "blocks %zu  bits/pixel %.3f  mean QP %.2f  encode %.3f s CPU\n",
+  std::fprintf(stderr, "blocks %zu  bits/pixel %.3f  mean QP %.2f  encode %.3f s\n",
                blocks.size(), bits / total / 16.0, qp / total, seconds);
   for (int m = 0; m < 5; ++m)
     std::fprintf(stderr, "  %-9s %6.2f %%\n", names[m], 100.0 * count[m] / total);
@@ -339,14 +340,16 @@ int main(int argc, char** argv) {
       return 1;
     }
   } else {
-    const std::clock_t start = std::clock();
+    const auto start = std::chrono::steady_clock::now();
     try {
       sch_encode(cfg, image.pixels, mem, &blocks);
     } catch (const std::exception& failure) {
       std::cerr << "sch_fbc: " << failure.what() << "\n";
       return 1;
     }
-    const double seconds = double(std::clock() - start) / CLOCKS_PER_SEC;
+    const double seconds =
+        std::chrono::duration<double>(std::chrono::steady_clock::now() - start)
+            .count();
     if (stats) print_stats(cfg, blocks, seconds);
     if (command == "encode") {
       if (!write_file(files[1], mem)) {

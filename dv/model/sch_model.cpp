@@ -5,8 +5,11 @@
 #include "sch_model.h"
 
 #include <algorithm>
+#include <atomic>
 #include <cstdlib>
+#include <exception>
 #include <limits>
+#include <thread>
 
 namespace {
 
@@ -126,28 +129,24 @@ int rice_length(int m, int k, int wm) {
 
 class BitWriter {
  public:
+  // Fields are at most 32 bits, so one field spans at most two words.
   void put(uint32_t value, int count) {
-    int done = 0;
-    while (done < count) {
-      const int pos = bits_ & 63;
-      if (pos == 0) words_.push_back(0);
-      const int take = std::min(count - done, 64 - pos);
-      const uint64_t mask = take >= 64 ? ~0ull : (1ull << take) - 1;
-      words_.back() |= ((uint64_t(value) >> done) & mask) << pos;
-      done += take;
-      bits_ += take;
-    }
+    if (count == 0) return;
+    const int pos = bits_ & 63;
+    if (pos == 0) words_.push_back(0);
+    const uint64_t field = uint64_t(value) & ((1ull << count) - 1);
+    words_.back() |= field << pos;
+    if (pos + count > 64) words_.push_back(field >> (64 - pos));
+    bits_ += count;
   }
 
   void put_rice(int m, int k, int wm) {
     const int quotient = m >> k;
     if (quotient < kQcap) {
-      put((1u << quotient) - 1, quotient);
-      put(0, 1);
-      put(uint32_t(m) & ((1u << k) - 1), k);
+      const uint32_t low = uint32_t(m) & ((1u << k) - 1);
+      put(((1u << quotient) - 1) | low << (quotient + 1), quotient + 1 + k);
     } else {
-      put((1u << kQcap) - 1, kQcap);
-      put(uint32_t(m), wm);
+      put(((1u << kQcap) - 1) | uint32_t(m) << kQcap, kQcap + wm);
     }
   }
 
@@ -1003,6 +1002,34 @@ void decode_slice(const Format& fmt, const SchConfig& cfg, int width,
     if (reader.overrun()) flags.overrun = true;
 }
 
+// Slices are independent, so they are shared out among threads. Each job
+// writes its own memory region and result slot, which keeps the output
+// identical to a run in one thread.
+template <typename Job>
+void run_slices(const SchConfig& cfg, int count, Job job) {
+  int threads = cfg.threads;
+  if (threads <= 0) threads = int(std::thread::hardware_concurrency());
+  threads = std::max(1, std::min({threads, count, 16}));
+  if (threads == 1) {
+    for (int i = 0; i < count; ++i) job(i);
+    return;
+  }
+  std::atomic<int> next{0};
+  std::vector<std::exception_ptr> errors(static_cast<size_t>(threads));
+  std::vector<std::thread> pool;
+  for (int t = 0; t < threads; ++t)
+    pool.emplace_back([&, t] {
+      try {
+        for (int i = next++; i < count; i = next++) job(i);
+      } catch (...) {
+        errors[size_t(t)] = std::current_exception();
+      }
+    });
+  for (std::thread& thread : pool) thread.join();
+  for (const std::exception_ptr& error : errors)
+    if (error) std::rethrow_exception(error);
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -1174,29 +1201,37 @@ void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
   if (rgb.size() != size_t(in_w) * in_h)
     throw std::invalid_argument("input frame size does not match the window");
 
-  std::vector<int> planes[3];
-  for (int row = row0; row <= row1; ++row)
-    for (int col = col0; col <= col1; ++col) {
-      const int width = sch_slice_width(cfg, col);
-      const int left = (col - col0) * cfg.slice_w;
-      const int top = (row - row0) * cfg.slice_h;
-      for (auto& plane : planes) plane.resize(size_t(width) * cfg.slice_h);
-      for (int y = 0; y < cfg.slice_h; ++y)
-        for (int x = 0; x < width; ++x) {
-          int yy = 0;
-          int co = 0;
-          int cg = 0;
-          rgb_to_ycocg(rgb[size_t(top + y) * in_w + left + x], cfg.depth, yy,
-                       co, cg);
-          const size_t index = size_t(y) * width + x;
-          planes[0][index] = yy;
-          planes[1][index] = co;
-          planes[2][index] = cg;
-        }
-      const int s = row * spr + col;
-      encode_slice(fmt, cfg, width, planes, s,
-                   mem.data() + size_t(s) * fmt.slice_bytes, blocks);
-    }
+  const int cols = col1 - col0 + 1;
+  const int count = cols * (row1 - row0 + 1);
+  std::vector<std::vector<BlockInfo>> results(static_cast<size_t>(count));
+  run_slices(cfg, count, [&](int job) {
+    const int row = row0 + job / cols;
+    const int col = col0 + job % cols;
+    const int width = sch_slice_width(cfg, col);
+    const int left = (col - col0) * cfg.slice_w;
+    const int top = (row - row0) * cfg.slice_h;
+    std::vector<int> planes[3];
+    for (auto& plane : planes) plane.resize(size_t(width) * cfg.slice_h);
+    for (int y = 0; y < cfg.slice_h; ++y)
+      for (int x = 0; x < width; ++x) {
+        int yy = 0;
+        int co = 0;
+        int cg = 0;
+        rgb_to_ycocg(rgb[size_t(top + y) * in_w + left + x], cfg.depth, yy, co,
+                     cg);
+        const size_t index = size_t(y) * width + x;
+        planes[0][index] = yy;
+        planes[1][index] = co;
+        planes[2][index] = cg;
+      }
+    const int s = row * spr + col;
+    encode_slice(fmt, cfg, width, planes, s,
+                 mem.data() + size_t(s) * fmt.slice_bytes,
+                 blocks ? &results[size_t(job)] : nullptr);
+  });
+  if (blocks)
+    for (const auto& part : results)
+      blocks->insert(blocks->end(), part.begin(), part.end());
 }
 
 void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
@@ -1212,26 +1247,33 @@ void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
 
   const Format fmt = make_format(cfg);
   const int spr = sch_spr(cfg);
-  const int sr = sch_sr(cfg);
+  const int count = spr * sch_sr(cfg);
   rgb.assign(size_t(cfg.frame_w) * cfg.frame_h, 0);
-  DecodeFlags flags;
-  std::vector<int> planes[3];
-  for (int row = 0; row < sr; ++row)
-    for (int col = 0; col < spr; ++col) {
-      const int width = sch_slice_width(cfg, col);
-      for (auto& plane : planes) plane.assign(size_t(width) * cfg.slice_h, 0);
-      const int s = row * spr + col;
-      decode_slice(fmt, cfg, width, mem, size_t(s) * fmt.slice_bytes, s,
-                   planes, blocks, flags);
-      for (int y = 0; y < cfg.slice_h; ++y)
-        for (int x = 0; x < width; ++x) {
-          const size_t index = size_t(y) * width + x;
-          rgb[size_t(row * cfg.slice_h + y) * cfg.frame_w +
-              size_t(col) * cfg.slice_w + x] =
-              ycocg_to_rgb(planes[0][index], planes[1][index],
-                           planes[2][index], cfg.depth);
-        }
-    }
-  if (overrun) *overrun = flags.overrun;
-  if (bp_unsupported) *bp_unsupported = flags.bp_unsupported;
+  std::vector<std::vector<BlockInfo>> results(static_cast<size_t>(count));
+  std::vector<DecodeFlags> flags(static_cast<size_t>(count));
+  run_slices(cfg, count, [&](int s) {
+    const int row = s / spr;
+    const int col = s % spr;
+    const int width = sch_slice_width(cfg, col);
+    std::vector<int> planes[3];
+    for (auto& plane : planes) plane.assign(size_t(width) * cfg.slice_h, 0);
+    decode_slice(fmt, cfg, width, mem, size_t(s) * fmt.slice_bytes, s, planes,
+                 blocks ? &results[size_t(s)] : nullptr, flags[size_t(s)]);
+    for (int y = 0; y < cfg.slice_h; ++y)
+      for (int x = 0; x < width; ++x) {
+        const size_t index = size_t(y) * width + x;
+        rgb[size_t(row * cfg.slice_h + y) * cfg.frame_w +
+            size_t(col) * cfg.slice_w + x] =
+            ycocg_to_rgb(planes[0][index], planes[1][index], planes[2][index],
+                         cfg.depth);
+      }
+  });
+  for (int s = 0; s < count; ++s) {
+    if (blocks)
+      blocks->insert(blocks->end(), results[size_t(s)].begin(),
+                     results[size_t(s)].end());
+    if (overrun && flags[size_t(s)].overrun) *overrun = true;
+    if (bp_unsupported && flags[size_t(s)].bp_unsupported)
+      *bp_unsupported = true;
+  }
 }

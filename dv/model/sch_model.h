@@ -62,6 +62,7 @@ struct SchConfig {
   unsigned mode_mask = SCH_MASK_ALL;
   bool     has_bp    = true;  // build with block prediction
   bool     has_10bit = true;  // build with 10-bit samples
+  int      threads   = 0;     // slices in parallel, 0 for one per core
 };
 
 // Configuration check of the interface datasheet, section 3.6

@@ -27,7 +27,7 @@ failed=0
 run() {
   local rate=$1
   local file=$2
-  "$tool" roundtrip --cfg "bpp=$rate,slice_h=auto${settings:+,$settings}" \
+  "$tool" roundtrip --cfg "bpp=$rate,slice_h=auto,threads=1${settings:+,$settings}" \
     "$work/images/$file" "$work/${rate}bpp/$file" &
   jobs+=($!)
   if ((${#jobs[@]} >= $(nproc))); then
