@@ -29,6 +29,13 @@ rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
+rtl/sch_mux_pkg.sv
+rtl/sch_mux_slots.sv
+rtl/sch_mux_funnel.sv
+rtl/sch_mux_window.sv
+rtl/sch_mux_comb.sv
+rtl/sch_mux_zero.sv
+rtl/sch_mux.sv
 rtl/sch_fm_agent_rows.sv
 rtl/sch_fm_agent_burst.sv
 rtl/sch_fm_agent_wr.sv
@@ -45,3 +52,4 @@ rtl/sch_dec_parse_group.sv
 rtl/sch_dec_parse.sv
 rtl/sch_dec_recon.sv
 rtl/sch_dec_out.sv
+rtl/sch_top.sv

@@ -15,6 +15,9 @@ rtl/chk/sch_ingest_chk.sv
 rtl/chk/sch_ingest_frame_chk.sv
 rtl/chk/sch_ingest_lbuf_chk.sv
 rtl/chk/sch_regs_chk.sv
+rtl/chk/sch_mux_chk.sv
+rtl/chk/sch_mux_comb_chk.sv
+rtl/chk/sch_mux_window_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
@@ -24,3 +27,4 @@ rtl/chk/sch_ev_mp_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
+rtl/chk/sch_mux_bind.sv
