@@ -8,7 +8,10 @@ module sch_mux_tb
 #(
     parameter int SCENARIO      = 0,
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int FRAMES        = 4
+    parameter int FRAMES        = 4,
+    parameter int BALANCE_DEPTH = 4,
+    parameter int SEGMENT_DEPTH = 4,
+    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2
 );
 
   localparam int ScenarioRandom = 0;
@@ -40,7 +43,10 @@ module sch_mux_tb
   );
 
   sch_mux #(
-      .SCH_HAS_10BIT(SCH_HAS_10BIT)
+      .SCH_HAS_10BIT(SCH_HAS_10BIT),
+      .BALANCE_DEPTH(BALANCE_DEPTH),
+      .SEGMENT_DEPTH(SEGMENT_DEPTH),
+      .ZERO_DEPTH   (ZERO_DEPTH)
   ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -174,9 +180,11 @@ module sch_mux_tb
         sr = 1;
       end
       ScenarioLong: begin
-        slice_w = 64;
-        slice_h = 32;
-        spr = $urandom_range(3, 1);
+        // every other frame ends a slice in every segment at a high data rate
+        slice_w = (frames_made % 2 == 0) ? 64 : 256;
+        slice_h = (frames_made % 2 == 0) ? 32 : 2;
+        spr = (frames_made % 2 == 0) ? $urandom_range(3, 1) : $urandom_range(7, 4);
+        last_w = 8 * $urandom_range(slice_w / 8, 1);
         sr = 1;
       end
       ScenarioTiny: begin
@@ -693,6 +701,8 @@ module sch_mux_tb
   int flush_bursts = 0;
   int short_bursts = 0;
   int zero_commands = 0;
+  int zero_waits = 0;
+  int queue_stalls = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -701,6 +711,8 @@ module sch_mux_tb
       if (u_dut.u_comb.choose_flush) flush_bursts++;
       if (u_dut.u_comb.choose_short) short_bursts++;
       if (u_dut.u_comb.choose_zero) zero_commands++;
+      if (u_dut.zero_push_valid && !u_dut.zero_push_ready) zero_waits++;
+      if (u_dut.held && !(&u_dut.push_ready && u_dut.seg_push_ready)) queue_stalls++;
     end
   end
 
@@ -771,8 +783,12 @@ module sch_mux_tb
     end
     $display("steps %0d, stalled cycles with the write port ready %0d, resets %0d", steps_taken,
              step_stalls, resets);
-    $display("bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands",
-             full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands);
+    $display(
+        "bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands, %0d cycles with the zero queue full",
+        full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
+    $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
+    if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
+
     if (SCENARIO == ScenarioSkew && forced_bursts == 0) begin
       fail("the skewed scenario forced no window burst");
     end
