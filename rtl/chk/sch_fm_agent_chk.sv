@@ -39,6 +39,7 @@ module sch_fm_agent_chk
     // unit side
     input logic                 wr_cmd_valid,
     input logic                 wr_cmd_ready,
+    input logic                 wr_cmd_frame_end,
     input logic                 wr_w_valid,
     input logic                 wr_w_ready,
     input logic                 rd_cmd_valid,
@@ -54,9 +55,9 @@ module sch_fm_agent_chk
     input logic                 dec_wait,
     // open rows
     input logic [OPEN_ROWS-1:0] enc_valid,
-    input logic [SliceRowW-1:0] enc_row       [OPEN_ROWS],
+    input logic [SliceRowW-1:0] enc_row         [OPEN_ROWS],
     input logic [OPEN_ROWS-1:0] dec_valid,
-    input logic [SliceRowW-1:0] dec_row       [OPEN_ROWS],
+    input logic [SliceRowW-1:0] dec_row         [OPEN_ROWS],
     input logic                 enc_end_valid,
     input logic                 enc_end_taken,
     input logic                 dec_end_valid,
@@ -271,5 +272,25 @@ module sch_fm_agent_chk
   a_dec_row_end_matches :
   assert property (@(posedge clk) disable iff (!rst_n) dec_end_valid |-> dec_end_taken)
   else $error("%m: a read row end matches no open row in order");
+
+  // ===========================================================================
+  // Frame completion
+  // ===========================================================================
+
+  // Every enc_frame_done answers one WrFrameEnd taken earlier.
+  logic [3:0] frames_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frames_open <= '0;
+    end else begin
+      frames_open <= frames_open + 4'(wr_cmd_valid && wr_cmd_ready && wr_cmd_frame_end)
+          - 4'(enc_frame_done);
+    end
+  end
+
+  a_frame_done_answers_end :
+  assert property (@(posedge clk) disable iff (!rst_n) enc_frame_done |-> frames_open != '0)
+  else $error("%m: enc_frame_done without an open WrFrameEnd");
 
 endmodule
