@@ -1,4 +1,6 @@
 -f rtl/sch_lib.f
--f rtl/chk/sch_chk.f
+rtl/chk/sch_hs_chk.sv
+rtl/chk/sch_ram_sp_chk.sv
+rtl/chk/sch_fifo_chk.sv
 -f dv/models/models.f
 dv/unit/ram/sch_ram_sp_tb.sv
