@@ -284,6 +284,26 @@ module sch_mux_comb
   assign run_beats = bank_full[current] ? BurstCountW'(BurstBeats) :
       BurstCountW'(BeatsPerLine) - BurstCountW'(bank_part[current]);
 
+  // Zero fills are spaced out, because each holds one of the agent's eight
+  // outstanding writes for a whole memory round trip. Back to back they would
+  // take every slot and stall the data bursts behind them.
+  localparam int ZeroSpacing = 32;
+
+  logic [$clog2(ZeroSpacing)-1:0] zero_wait;
+  logic                           zero_ready;
+
+  assign zero_ready = zero_wait == '0 || zero_offer.kind != WrZero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_wait <= '0;
+    end else if (choose_zero && zero_offer.kind == WrZero) begin
+      zero_wait <= $bits(zero_wait)'(ZeroSpacing - 1);
+    end else if (zero_wait != '0) begin
+      zero_wait <= zero_wait - 1'b1;
+    end
+  end
+
   // Data bursts go first. Zero fills and row marks fill the idle cycles.
   always_comb begin
     logic free;
@@ -291,7 +311,8 @@ module sch_mux_comb
     choose_flush = free && flush_pending;
     choose_run = free && !flush_pending && run_pending;
     choose_short = free && !flush_pending && !run_pending && short_valid;
-    choose_zero = free && !flush_pending && !run_pending && !short_valid && zero_offer_valid;
+    choose_zero = free && !flush_pending && !run_pending && !short_valid && zero_offer_valid
+        && zero_ready;
   end
 
   assign zero_take  = choose_zero;
