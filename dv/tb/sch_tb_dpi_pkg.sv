@@ -114,6 +114,7 @@ package sch_tb_dpi_pkg;
     input int seed
   );
   import "DPI-C" function void tb_src_gaps(input int percent);
+  import "DPI-C" function void tb_src_stall_report();
   import "DPI-C" function int tb_src_pending();
   import "DPI-C" function int tb_src_accepted();
   import "DPI-C" function int tb_src_frame_cycle(

@@ -260,8 +260,8 @@ void encoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
         int model[3];
         unpack(pix[i], got);
         unpack(want.recon[i], model);
-        fail("encoder slice %d block %d pixel %d: YCoCg %d %d %d, model %d %d %d", slice, n, i,
-             got[0], got[1], got[2], model[0], model[1], model[2]);
+        fail("encoder slice %d block %d (%s) pixel %d: YCoCg %d %d %d, model %d %d %d", slice,
+             n, mode_name(mode), i, got[0], got[1], got[2], model[0], model[1], model[2]);
         break;
       }
   }
@@ -296,7 +296,15 @@ struct DecodeFrame {
   std::map<int64_t, bool> seen;
   size_t blocks = 0;
   bool failed = false;
+  int differ[5] = {0, 0, 0, 0, 0};  // blocks unlike the newest frame, by its mode
 };
+
+void report_decode_frame(const DecodeFrame& frame) {
+  if (!frame.failed) return;
+  note("decoded frame: blocks unlike the newest expected frame, by the model's mode: transform "
+       "%d, DPCM %d, block prediction %d, midpoint %d, flat/two-color %d",
+       frame.differ[0], frame.differ[1], frame.differ[2], frame.differ[3], frame.differ[4]);
+}
 
 DecodeFrame decode_frame;
 uint64_t decoded_rec_frames = 0;
@@ -344,8 +352,8 @@ void describe_decoder_mismatch(int slice, int n, int mode, const svBitVecVal* pi
       int model[3];
       unpack(pix[i], got);
       unpack(want.recon[i], model);
-      fail("decoder slice %d block %d pixel %d: YCoCg %d %d %d, model %d %d %d", slice, n, i,
-           got[0], got[1], got[2], model[0], model[1], model[2]);
+      fail("decoder slice %d block %d (%s) pixel %d: YCoCg %d %d %d, model %d %d %d", slice, n,
+           mode_name(mode), i, got[0], got[1], got[2], model[0], model[1], model[2]);
       return;
     }
   fail("decoder slice %d block %d matches a different expected frame than the rest of its "
@@ -363,6 +371,7 @@ void decoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
   if (frame.open && slice == 0 && n == 0) {
     if (!frame.failed)
       fail("decoder started a frame after %zu blocks of the previous one", frame.blocks);
+    report_decode_frame(frame);
     frame.open = false;
   }
   if (!frame.open) {
@@ -379,6 +388,10 @@ void decoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
   uint64_t match = 0;
   for (size_t index = 0; index < candidates.size(); ++index)
     if (block_matches(*candidates[index], key, mode, pix)) match |= 1ull << index;
+  if (!(match >> (candidates.size() - 1) & 1)) {
+    auto newest = candidates.back()->blocks.find(key);
+    if (newest != candidates.back()->blocks.end()) ++frame.differ[newest->second.mode % 5];
+  }
   auto slice_mask = frame.slices.find(slice);
   if (slice_mask == frame.slices.end()) slice_mask = frame.slices.emplace(slice, all).first;
   const uint64_t narrowed = slice_mask->second & match;
@@ -398,6 +411,7 @@ void decoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
       if (candidate->group == group) {
         if (frame.blocks >= frame_blocks(candidate->cfg)) {
           ++decoded_rec_frames;
+          report_decode_frame(frame);
           frame.open = false;
         }
         break;

@@ -933,6 +933,7 @@ task automatic throughput(input tb_cfg_t cfg, input string image);
   $display(
       "throughput: encoder %0.3f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
       rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
+  tb_src_stall_report();
   expect_true($sformatf("encoder sustains four pixels per clock (%0.3f)", rate),
               last - first + 1 == beats);
 
@@ -951,11 +952,12 @@ endtask
 // Decoder on memory filled by other means
 // =============================================================================
 
-task automatic decode_loaded(input tb_cfg_t cfg, input string image, input int want_modes);
+task automatic decode_loaded(input tb_cfg_t cfg, input string image, input int load_mask,
+                             input int want_modes);
   int modes;
   configure(cfg);
   commit();
-  modes = tb_mem_load(image, 5, MaskAll);
+  modes = tb_mem_load(image, 5, load_mask);
   expect_true($sformatf(
               "the loaded image uses modes 0x%02h, expected 0x%02h at least", modes, want_modes),
               (modes & want_modes) == want_modes);
@@ -963,17 +965,19 @@ task automatic decode_loaded(input tb_cfg_t cfg, input string image, input int w
 endtask
 
 task automatic test_decode_full();
-  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h0009_0000), "ppm:testsrc",
+  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h0009_0000), "ppm:testsrc", MaskAll,
                 MaskTransform | MaskDpcm | MaskBp | MaskMidpoint);
-  decode_loaded(cfg_make(256, 64, 128, 8, 0, 6, 32'h000A_0000), "ppm:drawtext",
+  decode_loaded(cfg_make(256, 64, 128, 8, 0, 6, 32'h000A_0000), "ppm:drawtext", MaskAll,
                 MaskTransform | MaskDpcm | MaskBp);
   if (SCH_HAS_10BIT != 0)
-    decode_loaded(cfg_make(256, 64, 96, 4, 1, 10, 32'h000B_0000), "ppm:gradients10",
+    decode_loaded(cfg_make(256, 64, 96, 4, 1, 10, 32'h000B_0000), "ppm:gradients10", MaskAll,
                   MaskTransform | MaskDpcm);
 endtask
 
 task automatic test_bp_unsupported();
-  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h000C_0000), "ppm:testsrc", MaskBp);
+  // Transform and DPCM are left out, so the test looks at block prediction.
+  decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h000C_0000), "ppm:testsrc",
+                MaskBp | MaskMidpoint | MaskFlat, MaskBp);
 endtask
 
 // =============================================================================

@@ -168,6 +168,8 @@ struct Beat {
   int frame;  // -1 for beats outside a frame
   bool first;
   bool last;
+  int x;
+  int y;
 };
 
 struct Source {
@@ -179,6 +181,14 @@ struct Source {
   std::map<int, uint64_t> first_cycle;
   std::map<int, uint64_t> last_cycle;
   uint64_t accepted = 0;
+
+  // Clocks a beat of a frame waited for ready, and the longest wait
+  uint64_t stalled = 0;
+  uint64_t stalls = 0;
+  uint64_t run = 0;
+  uint64_t longest = 0;
+  int longest_x = 0;
+  int longest_y = 0;
 };
 
 Source& source() {
@@ -192,6 +202,8 @@ Beat make_beat(const Image& image, int x, int y, int user, int frame) {
   beat.user = uint8_t(user);
   beat.eight_bit = image.depth == 8;
   beat.frame = frame;
+  beat.x = x;
+  beat.y = y;
   return beat;
 }
 
@@ -290,6 +302,17 @@ using namespace tb;
 
 extern "C" void tb_src_tick(svBit reset, svBit ready, svBit* valid, svBitVecVal* data, int* user) {
   Source& s = source();
+  if (!reset && s.valid && !ready && s.current.frame >= 0 && !s.current.first) {
+    ++s.stalled;
+    if (s.run++ == 0) ++s.stalls;
+    if (s.run > s.longest) {
+      s.longest = s.run;
+      s.longest_x = s.current.x;
+      s.longest_y = s.current.y;
+    }
+  } else {
+    s.run = 0;
+  }
   if (!reset && s.valid && ready) {
     const Beat& beat = s.current;
     if (beat.first) s.first_cycle[beat.frame] = cycle();
@@ -330,6 +353,16 @@ extern "C" int tb_src_frame_cycle(int id, int which) {
   const auto& table = which ? source().last_cycle : source().first_cycle;
   auto found = table.find(id);
   return found == table.end() ? -1 : int(found->second);
+}
+
+// Prints where the encoder held beats inside frames, then starts afresh.
+extern "C" void tb_src_stall_report() {
+  Source& s = source();
+  note("input held for %llu clocks in %llu waits inside frames, the longest %llu clocks at "
+       "line %d pixel %d",
+       static_cast<unsigned long long>(s.stalled), static_cast<unsigned long long>(s.stalls),
+       static_cast<unsigned long long>(s.longest), s.longest_y, s.longest_x);
+  s.stalled = s.stalls = s.run = s.longest = 0;
 }
 
 extern "C" void tb_src_junk(int amount, int seed) {
