@@ -23,7 +23,8 @@ CHECKER_LIST := rtl/chk/sch_chk.f
 MODEL_LIST   := dv/models/models.f
 WAIVERS      := lint/waivers.vlt
 
-MACROS := RM_IHPSG13_1P_512x64_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist
+MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_256x48_c2_bm_bist
 
 list_files = $(filter %.sv %.v,$(shell sed -e 's/\#.*//' -e 's://.*::' $(1) 2>/dev/null))
 

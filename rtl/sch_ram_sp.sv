@@ -47,9 +47,14 @@ module sch_ram_sp #(
     // Macro tiling
     // ===========================================================================
 
+    localparam int ShallowRows = (DEPTH + 511) / 512;
+
+    // One 1024x64 macro is smaller than two 512x64 ones, but a half-empty one
+    // is not, so the deep macro is taken only for an even count of 512 rows.
     localparam bit SmallMacro = DEPTH <= 256 && WIDTH <= 48;
+    localparam bit DeepMacro = !SmallMacro && ShallowRows % 2 == 0;
     localparam int MacroWidth = SmallMacro ? 48 : 64;
-    localparam int MacroDepth = SmallMacro ? 256 : 512;
+    localparam int MacroDepth = SmallMacro ? 256 : DeepMacro ? 1024 : 512;
     localparam int MacroAddrWidth = $clog2(MacroDepth);
     localparam int Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
     localparam int Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
@@ -100,6 +105,26 @@ module sch_ram_sp #(
       for (genvar c = 0; c < Columns; c++) begin : g_column
         if (SmallMacro) begin : g_256x48
           RM_IHPSG13_1P_256x48_c2_bm_bist u_macro (
+              .A_CLK      (clk),
+              .A_MEN      (row_enable[r]),
+              .A_WEN      (we),
+              .A_REN      (!we),
+              .A_ADDR     (macro_addr),
+              .A_DIN      (macro_wdata[c*MacroWidth+:MacroWidth]),
+              .A_DLY      (1'b1),
+              .A_DOUT     (row_rdata[r][c*MacroWidth+:MacroWidth]),
+              .A_BM       ({MacroWidth{1'b1}}),
+              .A_BIST_CLK (1'b0),
+              .A_BIST_EN  (1'b0),
+              .A_BIST_MEN (1'b0),
+              .A_BIST_WEN (1'b0),
+              .A_BIST_REN (1'b0),
+              .A_BIST_ADDR({MacroAddrWidth{1'b0}}),
+              .A_BIST_DIN ({MacroWidth{1'b0}}),
+              .A_BIST_BM  ({MacroWidth{1'b0}})
+          );
+        end else if (DeepMacro) begin : g_1024x64
+          RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
               .A_CLK      (clk),
               .A_MEN      (row_enable[r]),
               .A_WEN      (we),
