@@ -145,6 +145,7 @@ package sch_tb_dpi_pkg;
     input int gap
   );
   import "DPI-C" function int tb_panel_frames();
+  import "DPI-C" function void tb_panel_starve_report();
   import "DPI-C" function int tb_panel_busy();
 
   // ---------------------------------------------------------------------------

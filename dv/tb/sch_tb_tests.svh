@@ -937,7 +937,9 @@ task automatic throughput(input tb_cfg_t cfg, input string image);
   expect_true($sformatf("encoder sustains four pixels per clock (%0.3f)", rate),
               last - first + 1 == beats);
 
+  tb_panel_starve_report();
   decode(1);
+  tb_panel_starve_report();
   first = tb_dec_frame_cycle(0);
   last  = tb_dec_frame_cycle(1);
   rate  = 4.0 * real'(beats) / real'(last - first + 1);

@@ -392,6 +392,14 @@ struct Panel {
   bool warned = false;
   uint64_t frames = 0;
   uint64_t beats = 0;
+
+  // Clocks inside a frame with ready high and no beat, and the longest run
+  uint64_t starved = 0;
+  uint64_t starves = 0;
+  uint64_t run = 0;
+  uint64_t longest = 0;
+  int longest_line = 0;
+  int longest_beat = 0;
 };
 
 Panel& panel() {
@@ -483,6 +491,17 @@ void reset_panel() {
 extern "C" void tb_panel_tick(svBit reset, svBit valid, const svBitVecVal* data, int user,
                               svBit* ready) {
   Panel& p = panel();
+  if (!reset && !valid && p.ready && p.in_frame) {
+    ++p.starved;
+    if (p.run++ == 0) ++p.starves;
+    if (p.run > p.longest) {
+      p.longest = p.run;
+      p.longest_line = p.lines;
+      p.longest_beat = p.line_beats;
+    }
+  } else {
+    p.run = 0;
+  }
   if (!reset && valid && p.ready) accept_beat(p, data, user);
   if (p.blank > 0) {
     --p.blank;
@@ -498,6 +517,17 @@ extern "C" void tb_panel_timing(int line_blank, int frame_blank, int gap) {
   p.line_blank = line_blank;
   p.frame_blank = frame_blank;
   p.gap = gap;
+}
+
+// Prints where the decoder left the panel waiting inside frames, then
+// starts afresh.
+extern "C" void tb_panel_starve_report() {
+  Panel& p = panel();
+  note("output missing for %llu clocks in %llu gaps inside frames, the longest %llu clocks at "
+       "line %d beat %d",
+       static_cast<unsigned long long>(p.starved), static_cast<unsigned long long>(p.starves),
+       static_cast<unsigned long long>(p.longest), p.longest_line, p.longest_beat);
+  p.starved = p.starves = p.run = p.longest = 0;
 }
 
 extern "C" int tb_panel_frames() { return int(panel().frames); }
