@@ -275,7 +275,8 @@ throughput_480           1920x1080, 480x108 slices, 8 bpp, pixels per clock   I 
                          of both directions
 full_mask                rate8 with the model's full mode mask                F 6.2
 rate8_verilator          rate8 in Verilator                                   build
-throughput_64            1920x1080, 64x4 slices at 10 bpp (long run)          R6
+throughput_64            1920x1080, 64x4 slices at 10 bpp, from unknown       R6
+                         values only (the random start is a long run)
 throughput_flat          1920x1080 flat frame (long run)                      S4
 =======================  ===================================================  ============
 

@@ -65,12 +65,13 @@ $(eval $(call tb_test,nobp_regs,regs,nobp,141))
 $(eval $(call tb_test,nobp_rate8,rate8,nobp,142))
 $(eval $(call tb_test,nobp_bp_unsupported,bp_unsupported,nobp,143))
 $(eval $(call tb_test,throughput_480,throughput_480,default,151))
+$(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
 
 # Expected to fail until the encoder offers every mode, so it runs once
 $(eval $(call tb_test_once,full_mask,full_mask,default,161,sch_top))
 
 ifeq ($(TB_LONG),1)
-$(eval $(call tb_test,throughput_64,throughput_64,default,152))
+$(eval $(call tb_test_once,throughput_64_rs,throughput_64,default,1520,sch_top))
 $(eval $(call tb_test,throughput_flat,throughput_flat,default,153))
 $(eval $(call tb_test,random_4,random,default,124))
 $(eval $(call tb_test,random_5,random,default,125))
