@@ -200,7 +200,9 @@ register has its own limit as well.
 
 Every scenario runs twice in the simulator: ``tb_<name>`` from unknown
 values and ``tb_<name>_rs`` with every ``sch_top`` instance started from a
-random two-state value drawn from a second seed. ``tb_rate8_verilator``
+random two-state value drawn from a second seed. Two scenarios run once in the
+default set: ``full_mask`` from a random start, and ``throughput_64`` from
+unknown values, whose random start is a long run. ``tb_rate8_verilator``
 builds the testbench in Verilator and runs the ``rate8`` scenario. Long runs
 join the set with ``TB_LONG=1``. The test image set is written at 256 by 64
 pixels to the build folder by the first test that needs it.
