@@ -245,6 +245,8 @@ noise                    full-scale noise at every rate, every block that     F 
 extremes                 10-bit samples 0 and 1,023, and colour bars          F 1.1
 framing                  every fault of section 1.3 with its status bit and   I 3.2, I 4.4
                          ``irq``, the cut frame and the next one checked
+framing_random           twelve faults of random kind and place, each in a    I 3.2
+                         random small configuration, with the status bits
 enable                   ENC_EN cleared inside a frame, which completes,      I 3.1, I 4.3
                          then no beat taken until it is set again, ENC_BUSY
 axi_errors               SLVERR and DECERR on write responses and on read     I 2.3

@@ -563,6 +563,82 @@ task automatic test_framing();
   decode(1);
 endtask
 
+// Random faults at random places, each in a random small configuration
+task automatic test_framing_random();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  logic    [31:0] want;
+  logic    [31:0] optional;
+  int             fault;
+  int             line;
+  int             beat;
+  int             beats;
+  int             event_bit;
+  int             id;
+  for (int round = 0; round < 12; round++) begin
+    cfg = cfg_make(8 * int'($urandom_range(8, 40)), 0, 64, 0, 0, 8, 32'h0030_0000);
+    cfg.slice_w = 8 * int'($urandom_range(8, cfg.frame_w / 8));
+    cfg.slice_h = min_slice_h(cfg.slice_w, 8) + 2 * int'($urandom_range(1));
+    cfg.frame_h = cfg.slice_h * int'($urandom_range(1, 3));
+    configure(cfg);
+    beats = cfg.frame_w / 4;
+    fault = int'($urandom_range(FaultBeforeSof, FaultEarlySof));
+    line = int'($urandom_range(cfg.frame_h - 1));
+    beat = int'($urandom_range(beats - 2));
+    optional = '0;
+    case (fault)
+      FaultBeforeSof, FaultAfterFrame: begin
+        event_bit = IrqInDrop;
+        line = int'($urandom_range(1, 9));
+      end
+      FaultShortLine, FaultSofEol: event_bit = IrqLineShort;
+      FaultLongLine: begin
+        event_bit = IrqLineLong;
+        beat = int'($urandom_range(1, 5));
+        if (line == cfg.frame_h - 1) optional = 32'h1 << IrqInDrop;
+      end
+      default: begin
+        event_bit = IrqSofEarly;
+        if (line == 0 && beat == 0) beat = 1;
+      end
+    endcase
+    tb_note($sformatf(
+            "frame %0dx%0d, slices %0dx%0d, fault %0d at line %0d beat %0d",
+            cfg.frame_w,
+            cfg.frame_h,
+            cfg.slice_w,
+            cfg.slice_h,
+            fault,
+            line,
+            beat
+            ));
+    clear_irq();
+    want = (32'h1 << IrqEncDone) | (32'h1 << event_bit);
+    if (fault == FaultEarlySof) begin
+      void'(tb_src_frame("mixed", int'($urandom()), fault, line, beat, 0));
+      id = tb_src_frame("ramps", int'($urandom()), FaultNone, 0, 0, 0);
+      enable_encoder();
+      waiting_for = "ENC_FRAMES to count the cut frame and the next";
+      forever begin
+        apb_read(RegEncFrames, status);
+        if (status >= 32'(enc_count + 2)) break;
+        wait_cycles(PollCycles);
+      end
+      void'(tb_check_memory(id));
+      expect_true("both frames were reconstructed", tb_enc_pending() == 0);
+      enc_count += 2;
+    end else begin
+      encode("mixed", fault, line, beat, id);
+      waiting_for = "the trailing beats";
+      while (tb_src_pending() != 0) @(posedge clk);
+      wait_cycles(20);
+    end
+    read_irq(status);
+    void'(expect_equal("IRQ_STATUS after the fault", status & ~optional, want));
+  end
+  decode(1);
+endtask
+
 // =============================================================================
 // Enables
 // =============================================================================
@@ -1095,6 +1171,7 @@ task automatic run_test();
     "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
     "framing": test_framing();
     "enable": test_enable();
+    "framing_random": test_framing_random();
     "axi_errors": test_axi_errors();
     "gaps": test_gaps();
     "reset": test_reset();
