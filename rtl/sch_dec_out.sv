@@ -15,8 +15,13 @@ module sch_dec_out
           sch_axis_if.src m_axis
 );
 
-  // One ring word holds one line of a block (eight pixels)
-  localparam int RingWords = 512;
+  // One ring word holds one line of a block (eight pixels). The ring holds
+  // three lines, because line 1 of a block row is still being read while the
+  // next row writes its own line 1, and is rounded up to a power of two so the
+  // pointers wrap by themselves.
+  localparam int RingLines = 3;
+  localparam int RingSlackWords = 16;
+  localparam int RingWords = 2 ** $clog2(RingLines * MaxBlockCols + RingSlackWords);
   localparam int RingAddrW = $clog2(RingWords);
   localparam int RingPtrW = RingAddrW + 3;
   localparam int RingWordW = BlockW * YccW;
@@ -112,6 +117,7 @@ module sch_dec_out
   logic        [    BlockRowsW-1:0] read_row;
   logic        [      RingPtrW-1:0] read_base;
   logic signed [      RingPtrW-1:0] read_lead;
+  logic                             read_block_done;
   logic                             read_ready;
   logic                             read_want;
   logic                             read_grant;
@@ -120,16 +126,19 @@ module sch_dec_out
   logic                             read_last;
   logic        [WordFifoCountW-1:0] fifo_count;
 
-  assign read_pos    = read_base + RingPtrW'(read_col) + (read_line ? row_words >> 1 : '0);
-  assign read_lead   = $signed(read_pos - write_base);
+  assign read_pos        = read_base + RingPtrW'(read_col) + (read_line ? row_words >> 1 : '0);
+  assign read_lead       = $signed(read_pos - write_base);
+  assign read_block_done = RingPtrW'(read_col) < RingPtrW'(write_col);
 
-  // a word is present once its block has been written whole
-  assign read_ready  = read_lead < 0 || RingPtrW'(read_col) < RingPtrW'(write_col);
-  assign read_want   = read_ready && (32'(fifo_count) + 32'(read_pending) < WordFifoDepth);
-  assign read_grant  = read_want;
-  assign write_grant = write_want && !read_want;
-  assign read_eol    = read_col == block_cols - 1'b1;
-  assign read_last   = read_eol && read_line && read_row == block_rows - 1'b1;
+  // A word is present once its block has been written whole. The first block
+  // row of a frame is held until the whole row is in, so that its two lines
+  // leave at one beat per clock and not at the block rate.
+  assign read_ready      = read_lead < 0 || (read_row != '0 && read_block_done);
+  assign read_want       = read_ready && (32'(fifo_count) + 32'(read_pending) < WordFifoDepth);
+  assign read_grant      = read_want;
+  assign write_grant     = write_want && !read_want;
+  assign read_eol        = read_col == block_cols - 1'b1;
+  assign read_last       = read_eol && read_line && read_row == block_rows - 1'b1;
 
   logic read_sof;
   logic read_sof_q;

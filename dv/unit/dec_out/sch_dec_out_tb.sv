@@ -159,9 +159,11 @@ module sch_dec_out_tb #(
   int unsigned blocks_sent;
   int unsigned beats_seen;
   int unsigned frames_checked;
-  int unsigned line_cycle;
+  int unsigned first_cycle;
   int unsigned last_cycle;
-  int unsigned stall_cycles;
+  int unsigned row_cycle;
+  int unsigned empty_cycles;
+  int unsigned held_blocks;
   logic        was_reset = 1'b0;
 
   task automatic check_beat();
@@ -191,6 +193,29 @@ module sch_dec_out_tb #(
     end
   endtask
 
+  // The first beat may leave only once the first block row is in.
+  task automatic check_first_beat(input int unsigned blocks_before);
+    if (blocks_before < BlockCols) begin
+      fail($sformatf("first beat after %0d of %0d blocks of row 0", blocks_before, BlockCols));
+    end
+  endtask
+
+  // From the first beat to the last, one beat every clock, and no block held.
+  task automatic check_rate();
+    int unsigned cycles;
+    cycles = last_cycle - first_cycle + 1;
+    $display("INFO sch_dec_out_tb: %0d beats in %0d cycles, first %0d cycles after row 0",
+             FrameBeats, cycles, int'(first_cycle) - int'(row_cycle));
+    $display("INFO sch_dec_out_tb: %0d empty cycles, %0d cycles with a block held", empty_cycles,
+             held_blocks);
+    if (cycles != FrameBeats) begin
+      fail($sformatf("%0d cycles for %0d beats", cycles, FrameBeats));
+    end
+    if (held_blocks != 0) begin
+      fail($sformatf("%0d cycles with a block offered and not taken", held_blocks));
+    end
+  endtask
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -201,6 +226,7 @@ module sch_dec_out_tb #(
   int unsigned reset_at;
   bit          reset_done;
   int unsigned reset_left;
+  int unsigned offer_cycle;
 
   task automatic new_phase();
     if (THROUGHPUT) begin
@@ -209,7 +235,7 @@ module sch_dec_out_tb #(
       return;
     end
     case ($urandom_range(
-        3
+        4
     ))
       0: begin
         valid_percent = 100;
@@ -223,6 +249,10 @@ module sch_dec_out_tb #(
         valid_percent = 100;
         ready_percent = 20;
       end
+      3: begin
+        valid_percent = 15;
+        ready_percent = 100;
+      end
       default: begin
         valid_percent = 60;
         ready_percent = 60;
@@ -233,8 +263,18 @@ module sch_dec_out_tb #(
   task automatic restart_frame();
     blocks_sent  = 0;
     beats_seen   = 0;
-    stall_cycles = 0;
+    empty_cycles = 0;
+    held_blocks  = 0;
+    offer_cycle  = 0;
   endtask
+
+  // Blocks come at most one per four clocks in the rate tests, as from
+  // reconstruction, and as the random phase allows otherwise.
+  function automatic bit offer_block();
+    if (blocks_sent >= FrameBlocks) return 1'b0;
+    if (THROUGHPUT) return cycle >= offer_cycle;
+    return $urandom_range(99) < valid_percent;
+  endfunction
 
   initial begin
     logic taken;
@@ -274,23 +314,24 @@ module sch_dec_out_tb #(
       end
       was_reset = !rst_n;
       if (rst_n) begin
-        if (taken) blocks_sent++;
         if (beat) begin
-          if (beats_seen == FRAME_W / 4) line_cycle = cycle;
+          if (beats_seen == 0) begin
+            first_cycle = cycle;
+            check_first_beat(blocks_sent);
+          end
           last_cycle = cycle;
           check_beat();
           beats_seen++;
         end
-        if (beats_seen > FRAME_W / 4 && !axis.tvalid && axis.tready) stall_cycles++;
+        if (taken) begin
+          blocks_sent++;
+          offer_cycle = cycle + 4;
+          if (blocks_sent == BlockCols) row_cycle = cycle;
+        end
+        if (pix.valid && !pix.ready) held_blocks++;
+        if (beats_seen != 0 && beats_seen < FrameBeats && !axis.tvalid) empty_cycles++;
         if (beats_seen == FrameBeats) begin
-          if (THROUGHPUT) begin
-            $display("INFO sch_dec_out_tb: %0d beats in %0d cycles, %0d empty cycles",
-                     FrameBeats - FRAME_W / 4, last_cycle - line_cycle, stall_cycles);
-            if (last_cycle - line_cycle > (FrameBeats - FRAME_W / 4) * 51 / 50 + 8) begin
-              fail($sformatf(
-                   "%0d cycles for %0d beats", last_cycle - line_cycle, FrameBeats - FRAME_W / 4));
-            end
-          end
+          if (THROUGHPUT) check_rate();
           frames_checked++;
           new_frame();
           restart_frame();
@@ -319,7 +360,7 @@ module sch_dec_out_tb #(
         axis.tready = 1'b0;
       end else begin
         if (!pix.valid || taken) begin
-          pix.valid = blocks_sent < FrameBlocks && $urandom_range(99) < valid_percent;
+          pix.valid = offer_block();
           if (pix.valid) begin
             pix.pix            = block_pixels(blocks_sent);
             pix.tag            = '0;
