@@ -211,7 +211,9 @@ leaves on ``m_axis`` in raster order, SOF on its first beat and EOL on the
 last beat of each line, paced by ``m_axis_tready``. The frame completes with
 its last beat, which raises ``DEC_DONE``. Clearing ``DEC_EN`` lets a running
 frame complete. The decoder never stalls on corrupted slice data (slice
-format specification, section 5.3).
+format specification, section 5.3). The first beat of a frame leaves once its
+first block row has been decoded, so the output runs at one beat per clock
+from the first beat.
 
 3.4 Partial update
 ------------------
