@@ -261,6 +261,11 @@ partial                  a two by two window, a refused window in another     I 
                          format set, and one slice written while the decoder  R4, R5, S3
                          runs, every slice row wholly old or new and the
                          last frame new
+partial_random           six windows of random shape, the narrow last slice   I 3.4
+                         column included, in random small configurations
+reset_random             five resets at random times while both directions    I 3.7
+                         run, each followed by the reset values and a frame
+                         through both directions
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
 concurrent               three full frames back to back while the decoder     I 3.5, R5, S2,

@@ -762,11 +762,16 @@ extern "C" void tb_rec(int side, int slice, int n, int mode, int qp, const svBit
 // Entry points: reset and report
 // =============================================================================
 
+extern "C" int tb_panel_frames();
+
+// A reset can cut a frame whose blocks were all reconstructed but whose
+// output had not yet left, so the frame counts are brought level.
 extern "C" void tb_reset_models() {
   reset_source();
   reset_panel();
   reset_axi();
   reset_scoreboards();
+  decoded_rec_frames = uint64_t(tb_panel_frames());
 }
 
 extern "C" void tb_fail(const char* message) { fail("%s", message); }

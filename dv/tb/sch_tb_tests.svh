@@ -820,6 +820,69 @@ task automatic test_reset();
   decode(2);
 endtask
 
+// Resets at random times while both directions run, each followed by a
+// check of the register map and a frame through both directions.
+task automatic test_reset_random();
+  tb_cfg_t cfg;
+  int      id;
+  for (int round = 0; round < 5; round++) begin
+    cfg = cfg_make(8 * int'($urandom_range(16, 40)), 16, 64, 8, 0, 8, 32'h0040_0000);
+    cfg.slice_w = 8 * int'($urandom_range(8, cfg.frame_w / 8));
+    configure(cfg);
+    encode_image("mixed");
+    void'(tb_dec_expect(1));
+    id = tb_src_frame("ppm:glyphs", int'($urandom()), FaultNone, 0, 0, 0);
+    void'(tb_dec_expect_frame(id, 0));
+    set_ctrl(1'b1, 1'b1, 1'b0);
+    wait_cycles(int'($urandom_range(20, 3000)));
+    tb_note($sformatf("reset %0d at cycle %0d", round, cycle));
+    restart();
+    check_reset_values();
+    encode_decode(cfg, "ppm:testsrc");
+  end
+endtask
+
+// Windows of random shape in random small configurations
+task automatic test_partial_random();
+  tb_cfg_t full;
+  tb_cfg_t window;
+  int      columns;
+  int      rows;
+  for (int round = 0; round < 6; round++) begin
+    full = cfg_make(8 * int'($urandom_range(16, 80)), 0, 64, 0, 0, 8, 32'h0050_0000);
+    full.slice_w = 8 * int'($urandom_range(8, 24));
+    full.slice_h = min_slice_h(full.slice_w, 8);
+    columns = (full.frame_w + full.slice_w - 1) / full.slice_w;
+    rows = int'($urandom_range(1, 4));
+    full.frame_h = full.slice_h * rows;
+    encode_decode(full, "ppm:testsrc");
+    window = full;
+    window.partial = 1'b1;
+    window.col0 = int'($urandom_range(columns - 1));
+    window.col1 = int'($urandom_range(window.col0, columns - 1));
+    window.row0 = int'($urandom_range(rows - 1));
+    window.row1 = int'($urandom_range(window.row0, rows - 1));
+    tb_note($sformatf(
+            "frame %0dx%0d, slices %0dx%0d, window columns %0d..%0d rows %0d..%0d",
+            full.frame_w,
+            full.frame_h,
+            full.slice_w,
+            full.slice_h,
+            window.col0,
+            window.col1,
+            window.row0,
+            window.row1
+            ));
+    tb_axi_forget_writes();
+    configure(window);
+    encode_image("ppm:zoneplate");
+    tell_models(full);
+    decode(1);
+    window.partial = 1'b0;
+    configure(window);
+  end
+endtask
+
 // =============================================================================
 // Partial update and format change against a running decoder
 // =============================================================================
@@ -1176,6 +1239,8 @@ task automatic run_test();
     "gaps": test_gaps();
     "reset": test_reset();
     "partial": test_partial();
+    "partial_random": test_partial_random();
+    "reset_random": test_reset_random();
     "format_change": test_format_change();
     "concurrent": test_concurrent();
     "throughput_480":
