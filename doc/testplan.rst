@@ -9,10 +9,10 @@ Schorl-FBC Test Plan
 The top-level testbench drives ``sch_top`` through its ports only and
 compares everything the block produces with the reference model of the slice
 format. Frame memory, the panel and the pixel source are C++ models called
-every clock through DPI-C. Every scenario runs in the simulator twice, once
-from unknown values and once with ``sch_top`` started from a random
-two-state value, and one scenario is built and run in Verilator. The unit
-tests of the separate blocks are not part of this plan.
+every clock through DPI-C. The scenarios run in the simulator from unknown
+values and with ``sch_top`` started from a random two-state value, and one
+scenario is built and run in Verilator. The unit tests of the separate blocks
+are not part of this plan.
 
 1 Testbench
 ===========
@@ -33,6 +33,7 @@ File                       Content
 ``sch_tb_regs_pkg.sv``     register map of the interface datasheet, section 4
 ``sch_tb_dpi_pkg.sv``      imports of the C++ harness
 ``sch_tb_port_chk.sv``     port protocol assertions, bound into ``sch_top``
+``sch_tb.h``               shared state of the C++ harness
 ``sch_tb_axi.cpp``         frame memory and AXI4 slave
 ``sch_tb_video.cpp``       test images, pixel source and panel
 ``sch_tb_score.cpp``       scoreboards, reference model calls, report
@@ -48,8 +49,8 @@ and tool mains.
 
 The frame memory is a sparse byte array behind an AXI4 slave. A page is
 filled with a pattern derived from its address when it is first touched, so a
-byte that the design should have written but did not cannot match the model
-by accident. The slave answers every burst 40 clocks after its last write
+byte that the design should have written but did not matches the model only
+by a 1 in 256 chance. The slave answers every burst 40 clocks after its last write
 beat or after its read address. Random extra latency per channel, ready gaps
 on AW, W and AR, and valid gaps on B and R can be switched on. Write data is
 stored byte by byte as ``WSTRB`` enables it, also when the response carries
@@ -72,8 +73,8 @@ Address 16-byte aligned, no 4 KB crossing      every AW and AR handshake
 At most 8 write and 8 read bursts open         every AW and AR handshake
 No write beat before its address               every clock with ``wvalid``
 ``wlast`` exactly on the last beat             every W handshake
-Writes only inside the slice regions of        every AW handshake
-frames sent since the test last reset this
+Writes only inside the slice regions of the    every AW handshake
+frames sent since the test last cleared them
 Reads only inside the slice regions of the     every AR handshake
 expected decoded frames
 =============================================  ================================
@@ -186,7 +187,8 @@ Known outputs            out of reset, no valid, ready or ``irq`` output is
 ``pready``               high whenever ``rst_n`` is high
 Valid held               AW, W, AR and ``m_axis`` keep valid and payload until
                          ready
-Known payload            no payload bit is unknown while its valid is high
+Known payload            no address, control, strobe or stream bit is unknown
+                         while its valid is high (write data is not judged)
 =======================  ======================================================
 
 The first clock of a reset is excluded, because the block resets on the first
