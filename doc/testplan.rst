@@ -236,6 +236,8 @@ slices                   1, 2, 3, 4, 15, 29 and 30 slices per row, a base     I 
                          that wraps at 2^32
 last_slice               last slices of 8 to 56 pixels, a slice wider than    F 2.1, R3,
                          the frame                                            R10
+wide_slice               one slice per row, narrower than SLICE_W, in up to   F 2.1, I 2.2
+                         36 slice rows
 min_slice                the smallest legal slice of every rate, then a       I 3.6, R3
                          refused geometry (CFG_REFUSED, no write, input
                          dropped), a legal frame after it, and a refused

@@ -410,6 +410,16 @@ task automatic test_last_slice();
   run_geometries(list, "mixed");
 endtask
 
+// One slice per row, narrower than SLICE_W, in many slice rows
+task automatic test_wide_slice();
+  tb_cfg_t list[$];
+  list.push_back(cfg_make(64, 48, 232, 6, 0, 6, 32'h0000_0000));
+  list.push_back(cfg_make(64, 84, 232, 6, 0, 6, 32'h0001_0000));
+  list.push_back(cfg_make(64, 72, 1920, 2, 0, 8, 32'h0002_0000));
+  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(104, 48, 328, 2, 1, 10, 32'h0003_0000));
+  run_geometries(list, "mixed");
+endtask
+
 // The smallest legal slices, then a refused geometry and a refused commit
 task automatic test_min_slice();
   tb_cfg_t        list     [$];
@@ -1227,6 +1237,7 @@ task automatic run_test();
     "rate10": test_rate(10);
     "slices": test_slices();
     "last_slice": test_last_slice();
+    "wide_slice": test_wide_slice();
     "min_slice": test_min_slice();
     "flat_two":
     test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b1);

@@ -430,9 +430,10 @@ module tb #(
     forever begin
       read_irq(status);
       if ((status & mask) == mask) break;
+      // A missed event leaves nothing sensible to check after it.
       if (cycle - start > limit) begin
         tb_fail($sformatf("%s: IRQ_STATUS 0x%08h after %0d cycles", what, status, limit));
-        break;
+        finish_test();
       end
       repeat (PollCycles) @(posedge clk);
     end
@@ -450,7 +451,7 @@ module tb #(
       if (!status[bit_index]) break;
       if (cycle - start > limit) begin
         tb_fail($sformatf("%s: STATUS 0x%08h after %0d cycles", what, status, limit));
-        break;
+        finish_test();
       end
       repeat (PollCycles) @(posedge clk);
     end
