@@ -273,6 +273,7 @@ module sch_mux_comb
   logic                      choose_run;
   logic                      choose_short;
   logic                      choose_zero;
+  logic                      flush_skip;
 
   assign flush_pending = mode[flush_bank] == BankFlush && flush_has &&
       bank_head[flush_bank] <= flush_end;
@@ -304,11 +305,15 @@ module sch_mux_comb
     end
   end
 
+  // A closed window gets no more words, so a head beat without a strobe is
+  // dropped there instead of being sent empty.
+  assign flush_skip = engine == EngineIdle && flush_pending && bank_strb[flush_bank] == '0;
+
   // Data bursts go first. Zero fills and row marks fill the idle cycles.
   always_comb begin
     logic free;
     free = engine == EngineIdle && cmd_space;
-    choose_flush = free && flush_pending;
+    choose_flush = free && flush_pending && !flush_skip;
     choose_run = free && !flush_pending && run_pending;
     choose_short = free && !flush_pending && !run_pending && short_valid;
     choose_zero = free && !flush_pending && !run_pending && !short_valid && zero_offer_valid
@@ -364,7 +369,7 @@ module sch_mux_comb
         beat.data   = short_part ? short_wide[MemDataW+:MemDataW] : short_wide[0+:MemDataW];
         beat.strb   = short_part ? short_strb[MemStrbW+:MemStrbW] : short_strb[0+:MemStrbW];
       end
-      default: ;
+      default: bank_advance[flush_bank] = flush_skip;
     endcase
   end
 
