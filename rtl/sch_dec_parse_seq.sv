@@ -33,18 +33,14 @@ module sch_dec_parse_seq
   logic [BlockNumW-1:0] row_n_full;
   logic [BlockNumW-1:0] row_n_last;
 
+  // position flags are kept with the counters, off the step's control path
   logic                 last_col;
   logic                 last_seg_row;
   logic                 last_slice_row;
-  logic [BlockColW-1:0] blocks;
   logic                 block_last;
+  logic [BlockColW-1:0] blocks;
 
-  assign last_col       = col == frame.spr - 1'b1;
-  assign last_seg_row   = seg_row == frame.segments - 1'b1;
-  assign last_slice_row = slice_row == frame.slice_rows - 1'b1;
-  assign blocks         = last_col ? frame.blocks_last : frame.blocks_full;
-  assign block_last     = block_col == blocks - 1'b1;
-  assign segment_end    = step == 2'd3 && block_last;
+  assign segment_end = step == 2'd3 && block_last;
 
   // ===========================================================================
   // Next segment
@@ -92,41 +88,81 @@ module sch_dec_parse_seq
   // Counters
   // ===========================================================================
 
+  logic                 restart;
+  logic                 block_end;
+  logic [BlockColW-1:0] block_col_next;
+  logic [SliceColW-1:0] col_next;
+  logic [BlockRowW-1:0] seg_row_next;
+  logic [SliceRowW-1:0] slice_row_next;
+  logic [BlockColW-1:0] blocks_next;
+
+  assign restart   = !rst_n || frame_init;
+  assign block_end = advance && step == 2'd3;
+
+  always_comb begin
+    block_col_next = block_col;
+    col_next       = col;
+    seg_row_next   = seg_row;
+    slice_row_next = slice_row;
+    if (restart) begin
+      block_col_next = '0;
+      col_next       = '0;
+      seg_row_next   = '0;
+      slice_row_next = '0;
+    end else if (block_end) begin
+      if (!block_last) begin
+        block_col_next = block_col + 1'b1;
+      end else begin
+        block_col_next = '0;
+        if (!last_col) begin
+          col_next = col + 1'b1;
+        end else begin
+          col_next = '0;
+          if (!last_seg_row) begin
+            seg_row_next = seg_row + 1'b1;
+          end else begin
+            seg_row_next   = '0;
+            slice_row_next = slice_row + 1'b1;
+          end
+        end
+      end
+    end
+    blocks_next = (col_next == frame.spr - 1'b1) ? frame.blocks_last : frame.blocks_full;
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n || frame_init) begin
+    block_col      <= block_col_next;
+    col            <= col_next;
+    seg_row        <= seg_row_next;
+    slice_row      <= slice_row_next;
+    blocks         <= blocks_next;
+    last_col       <= col_next == frame.spr - 1'b1;
+    last_seg_row   <= seg_row_next == frame.segments - 1'b1;
+    last_slice_row <= slice_row_next == frame.slice_rows - 1'b1;
+    block_last     <= block_col_next == blocks_next - 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (restart) begin
       step       <= '0;
-      block_col  <= '0;
-      col        <= '0;
-      seg_row    <= '0;
-      slice_row  <= '0;
       row_slice  <= '0;
       slice_x0   <= '0;
       row_n_full <= '0;
       row_n_last <= '0;
     end else if (advance) begin
       step <= step + 1'b1;
-      if (step == 2'd3) begin
-        if (!block_last) begin
-          block_col <= block_col + 1'b1;
+      if (step == 2'd3 && block_last) begin
+        if (!last_col) begin
+          slice_x0 <= slice_x0 + frame.blocks_full;
         end else begin
-          block_col <= '0;
-          if (!last_col) begin
-            col      <= col + 1'b1;
-            slice_x0 <= slice_x0 + frame.blocks_full;
+          slice_x0 <= '0;
+          if (!last_seg_row) begin
+            row_n_full <= row_n_full + BlockNumW'(frame.blocks_full);
+            row_n_last <= row_n_last + BlockNumW'(frame.blocks_last);
           end else begin
-            col      <= '0;
-            slice_x0 <= '0;
-            if (!last_seg_row) begin
-              seg_row    <= seg_row + 1'b1;
-              row_n_full <= row_n_full + BlockNumW'(frame.blocks_full);
-              row_n_last <= row_n_last + BlockNumW'(frame.blocks_last);
-            end else begin
-              seg_row    <= '0;
-              row_n_full <= '0;
-              row_n_last <= '0;
-              slice_row  <= slice_row + 1'b1;
-              row_slice  <= row_slice + SliceIdxW'(frame.spr);
-            end
+            row_n_full <= '0;
+            row_n_last <= '0;
+            row_slice  <= row_slice + SliceIdxW'(frame.spr);
           end
         end
       end
