@@ -106,39 +106,75 @@ module sch_dec_parse_fetch
   logic [$clog2(CmdFifoDepth+1)-1:0] cmd_count;
 
   logic                              row_end_due;
-  logic                              visit_clash;
   logic                              advance;
   logic                              issue;
-  logic [              BeatOffW-1:0] remaining;
   logic [              BeatOffW-1:0] burst_beats;
   logic [              LinePtrW-1:0] burst_need;
   logic [              BeatOffW-1:0] room_beats;
-  logic [              LinePtrW-1:0] space;
   logic                              visit_last;
-  logic                              has_next_row;
 
   assign row_end_due  = frame_run && !rows_ended && finished[low_row[0]] == (SliceColW + 1)'(frame.spr);
-  assign visit_clash = slice_end && slice_end_col == visit;
-  assign has_next_row = read_row[visit] + 1'b1 < frame.slice_rows;
-  assign remaining = frame.slice_beats - read_beat[visit];
-  assign room_beats = BeatOffW'({space, 1'b0}) < BeatOffW'(BurstBeatsMax)
-                    ? BeatOffW'({space, 1'b0}) : BeatOffW'(BurstBeatsMax);
-  assign burst_beats = remaining < room_beats ? remaining : room_beats;
+
+  // The visited column's state is taken into registers a clock before its
+  // request is decided. A column is never picked twice in a row, and a slice
+  // end on the picked column in either clock cancels the request, so the
+  // picked state is current where it matters. A freed count that moved on
+  // meanwhile only understates the room.
+  typedef struct packed {
+    logic [SliceColW-1:0] col;
+    logic [SliceRowW-1:0] read_row;
+    logic [BeatOffW-1:0]  read_beat;
+    logic                 read_done;
+    logic [BeatOffW-1:0]  remaining;
+    logic [LinePtrW-1:0]  space;
+    logic [LinePtrW-1:0]  alloc;
+    logic                 consumer_reached;
+    logic                 has_next_row;
+    logic                 clash;
+  } pick_t;
+
+  pick_t pick;
+  logic  pick_valid;
+  logic  clash;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_init) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= frame_run && !(pick_valid && pick.col == visit);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pick.col              <= visit;
+    pick.read_row         <= read_row[visit];
+    pick.read_beat        <= read_beat[visit];
+    pick.read_done        <= read_done[visit];
+    pick.remaining        <= frame.slice_beats - read_beat[visit];
+    pick.space            <= window_lines - (alloc[visit] - freed[visit]);
+    pick.alloc            <= alloc[visit];
+    pick.consumer_reached <= read_row[visit] <= consumer_row[visit];
+    pick.has_next_row     <= read_row[visit] + 1'b1 < frame.slice_rows;
+    pick.clash            <= slice_end && slice_end_col == visit;
+  end
+
+  assign clash = pick.clash || (slice_end && slice_end_col == pick.col);
+  assign room_beats = BeatOffW'({pick.space, 1'b0}) < BeatOffW'(BurstBeatsMax)
+                    ? BeatOffW'({pick.space, 1'b0}) : BeatOffW'(BurstBeatsMax);
+  assign burst_beats = pick.remaining < room_beats ? pick.remaining : room_beats;
   assign burst_need = LinePtrW'((burst_beats + 1'b1) >> 1);
-  assign space = window_lines - (alloc[visit] - freed[visit]);
-  assign visit_last = burst_beats == remaining;
+  assign visit_last = burst_beats == pick.remaining;
 
   always_comb begin
     advance = 1'b0;
     issue   = 1'b0;
-    if (frame_run && cmd_ready && !row_end_due && !visit_clash) begin
-      if (read_done[visit]) begin
+    if (frame_run && pick_valid && cmd_ready && !row_end_due && !clash) begin
+      if (pick.read_done) begin
         // a column reads at most one slice ahead of its consumer, so one
         // saved base per column is enough
-        advance = read_row[visit] <= low_row && read_row[visit] <= consumer_row[visit]
-                  && has_next_row;
+        advance = pick.read_row <= low_row && pick.consumer_reached && pick.has_next_row;
       end else begin
-        issue = remaining != '0 && (space >= burst_lines || burst_beats == remaining);
+        issue = pick.remaining != '0 && (pick.space >= burst_lines || visit_last);
       end
     end
   end
@@ -150,12 +186,12 @@ module sch_dec_parse_fetch
       cmd_in.row      = low_row;
     end else begin
       cmd_in.cmd_type = RdData;
-      cmd_in.slice    = (read_row[visit] == low_row ? low_slice : low_slice + SliceIdxW'(frame.spr))
-                      + SliceIdxW'(visit);
-      cmd_in.row = read_row[visit];
-      cmd_in.beat = read_beat[visit];
+      cmd_in.slice    = (pick.read_row == low_row ? low_slice : low_slice + SliceIdxW'(frame.spr))
+                      + SliceIdxW'(pick.col);
+      cmd_in.row = pick.read_row;
+      cmd_in.beat = pick.read_beat;
       cmd_in.len = BurstLenW'(burst_beats - 1'b1);
-      cmd_in.tag = RdTagW'(visit);
+      cmd_in.tag = RdTagW'(pick.col);
     end
   end
 
@@ -268,19 +304,19 @@ module sch_dec_parse_fetch
         finished_next[low_row[0]] = '0;
       end
 
-      // visit
+      // picked column
       if (advance) begin
-        read_row[visit]  <= read_row[visit] + 1'b1;
-        read_done[visit] <= 1'b0;
-        read_beat[visit] <= '0;
-        next_base[visit] <= alloc[visit];
+        read_row[pick.col]  <= pick.read_row + 1'b1;
+        read_done[pick.col] <= 1'b0;
+        read_beat[pick.col] <= '0;
+        next_base[pick.col] <= pick.alloc;
       end
       if (issue) begin
-        alloc[visit]     <= alloc[visit] + burst_need;
-        read_beat[visit] <= read_beat[visit] + burst_beats;
+        alloc[pick.col]     <= pick.alloc + burst_need;
+        read_beat[pick.col] <= pick.read_beat + burst_beats;
         if (visit_last) begin
-          read_done[visit] <= 1'b1;
-          finished_next[read_row[visit][0]] = finished_next[read_row[visit][0]] + 1'b1;
+          read_done[pick.col] <= 1'b1;
+          finished_next[pick.read_row[0]] = finished_next[pick.read_row[0]] + 1'b1;
         end
       end
 
