@@ -174,13 +174,11 @@ module sch_dec_parse
   logic     [      SliceRowW-1:0]                slice_end_row;
 
   logic                                          load_valid;
-  logic                                          load_buffer;
+  logic                                          load_back;
   logic     [      SliceColW-1:0]                load_col;
   logic     [       LinePtrW-1:0]                load_line;
   logic     [      LineByteW-1:0]                load_drop;
   logic                                          release_valid;
-  logic                                          release_buffer;
-  logic                                          active;
   logic     [     SlotCountW-1:0]                consume;
   logic     [          HeadW-1:0]                head;
   logic     [LookaheadCountW-1:0]                head_bytes;
@@ -230,26 +228,24 @@ module sch_dec_parse
   );
 
   sch_dec_parse_buffer u_buffer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .window_shift  (frame.window_shift),
-      .write_valid   (write_valid),
-      .write_col     (write_col),
-      .write_line    (write_line),
-      .write_data    (write_data),
-      .load_valid    (load_valid),
-      .load_buffer   (load_buffer),
-      .load_col      (load_col),
-      .load_line     (load_line),
-      .load_drop     (load_drop),
-      .release_valid (release_valid),
-      .release_buffer(release_buffer),
-      .active        (active),
-      .consume       (consume),
-      .query_col     (query_col),
-      .landed        (query_landed),
-      .head          (head),
-      .head_bytes    (head_bytes)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .window_shift (frame.window_shift),
+      .write_valid  (write_valid),
+      .write_col    (write_col),
+      .write_line   (write_line),
+      .write_data   (write_data),
+      .load_valid   (load_valid),
+      .load_back    (load_back),
+      .load_col     (load_col),
+      .load_line    (load_line),
+      .load_drop    (load_drop),
+      .release_valid(release_valid),
+      .consume      (consume),
+      .query_col    (query_col),
+      .landed       (query_landed),
+      .head         (head),
+      .head_bytes   (head_bytes)
   );
 
   sch_dec_parse_seq u_seq (
@@ -290,13 +286,11 @@ module sch_dec_parse
       .next_fresh    (next_fresh),
       .next_slice_row(next_slice_row),
       .load_valid    (load_valid),
-      .load_buffer   (load_buffer),
+      .load_back     (load_back),
       .load_col      (load_col),
       .load_line     (load_line),
       .load_drop     (load_drop),
       .release_valid (release_valid),
-      .release_buffer(release_buffer),
-      .active        (active),
       .consume       (consume),
       .head          (head),
       .head_bytes    (head_bytes),

@@ -14,13 +14,11 @@ module sch_dec_parse_buffer
     input  logic [    BufferAddrW-1:0]                write_line,
     input  logic [          LineW-1:0]                write_data,
     input  logic                                      load_valid,
-    input  logic                                      load_buffer,
+    input  logic                                      load_back,
     input  logic [      SliceColW-1:0]                load_col,
     input  logic [       LinePtrW-1:0]                load_line,
     input  logic [      LineByteW-1:0]                load_drop,
     input  logic                                      release_valid,
-    input  logic                                      release_buffer,
-    input  logic                                      active,
     input  logic [     SlotCountW-1:0]                consume,
     output logic [                1:0][SliceColW-1:0] query_col,
     input  logic [                1:0][ LinePtrW-1:0] landed,
@@ -29,11 +27,16 @@ module sch_dec_parse_buffer
 );
 
   localparam int Buffers = 2;
+  localparam int Front = 0;
+  localparam int Back = 1;
 
   // ===========================================================================
   // Lookahead state
   // ===========================================================================
 
+  // The front buffer feeds the running segment and the back one is filled for
+  // the next. A segment switch moves the back buffer to the front, so the head
+  // always comes straight from a register.
   logic [Buffers-1:0]                      busy;
   logic [Buffers-1:0][     LookaheadW-1:0] data;
   logic [Buffers-1:0][LookaheadCountW-1:0] bytes;
@@ -43,10 +46,12 @@ module sch_dec_parse_buffer
 
   logic                                    pending;
   logic                                    pending_buffer;
+  logic [Buffers-1:0]                      load_target;
 
-  assign query_col  = col;
-  assign head       = data[active][HeadW-1:0];
-  assign head_bytes = bytes[active];
+  assign query_col   = col;
+  assign head        = data[Front][HeadW-1:0];
+  assign head_bytes  = bytes[Front];
+  assign load_target = {load_valid && load_back, load_valid && !load_back};
 
   // ===========================================================================
   // Port arbitration
@@ -63,14 +68,14 @@ module sch_dec_parse_buffer
       committed = (LookaheadCountW + 2)'(bytes[b])
                 + ((pending && pending_buffer == 1'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
       want[b]   = busy[b] && lead > 0 && 32'(committed) + LineBytes <= LookaheadBytes
-                  && !(load_valid && load_buffer == 1'(b)) && !(release_valid && release_buffer == 1'(b));
+                  && !load_target[b] && !(release_valid && b == Front);
     end
     grant = '0;
     if (!write_valid) begin
-      if (want[active]) begin
-        grant[active] = 1'b1;
-      end else if (want[!active]) begin
-        grant[!active] = 1'b1;
+      if (want[Front]) begin
+        grant[Front] = 1'b1;
+      end else if (want[Back]) begin
+        grant[Back] = 1'b1;
       end
     end
   end
@@ -94,7 +99,7 @@ module sch_dec_parse_buffer
   logic [      LineW-1:0] rdata;
 
   assign read_grant = |grant;
-  assign read_buffer = grant[1];
+  assign read_buffer = grant[Back];
   assign address = write_valid ? line_address(
       write_col, write_line, window_shift
   ) : line_address(
@@ -117,6 +122,59 @@ module sch_dec_parse_buffer
   // Lookahead update
   // ===========================================================================
 
+  logic [   Buffers-1:0]                      busy_next;
+  logic [   Buffers-1:0][     LookaheadW-1:0] data_next;
+  logic [   Buffers-1:0][LookaheadCountW-1:0] bytes_next;
+  logic [   Buffers-1:0][       LinePtrW-1:0] next_line_next;
+  logic [   Buffers-1:0][      LineByteW-1:0] drop_next;
+  logic [   Buffers-1:0][      SliceColW-1:0] col_next;
+  logic [   Buffers-1:0][     LookaheadW-1:0] kept;
+  logic [   Buffers-1:0][LookaheadCountW-1:0] kept_bytes;
+  logic [LookaheadW-1:0]                      placed;
+
+  // consume from the front
+  always_comb begin
+    kept              = data;
+    kept_bytes        = bytes;
+    kept[Front]       = data[Front] >> (WordW * 32'(consume));
+    kept_bytes[Front] = bytes[Front] - LookaheadCountW'(SlotBytes * 32'(consume));
+  end
+
+  // One line lands per clock, so both buffers share its shifts.
+  always_comb begin
+    logic [LookaheadW-1:0] chunk;
+    chunk  = LookaheadW'(rdata >> (8 * 32'(drop[pending_buffer])));
+    placed = chunk << (8 * 32'(kept_bytes[pending_buffer]));
+  end
+
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      busy_next[b]      = busy[b];
+      next_line_next[b] = next_line[b];
+      drop_next[b]      = drop[b];
+      col_next[b]       = col[b];
+      data_next[b]      = kept[b];
+      bytes_next[b]     = kept_bytes[b];
+      if (pending && pending_buffer == 1'(b)) begin
+        data_next[b]  = kept[b] | placed;
+        bytes_next[b] = kept_bytes[b] + LookaheadCountW'(LineBytes - 32'(drop[b]));
+        drop_next[b]  = '0;
+      end
+      if (grant[b]) begin
+        next_line_next[b] = next_line[b] + 1'b1;
+      end
+      if (load_target[b]) begin
+        busy_next[b]      = 1'b1;
+        data_next[b]      = '0;
+        bytes_next[b]     = '0;
+        next_line_next[b] = load_line;
+        drop_next[b]      = load_drop;
+        col_next[b]       = load_col;
+      end
+    end
+  end
+
+  // a release never meets a load, because both wait on the running segment
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy           <= '0;
@@ -129,41 +187,27 @@ module sch_dec_parse_buffer
       pending_buffer <= 1'b0;
     end else begin
       pending        <= read_grant;
-      pending_buffer <= read_buffer;
-      for (int b = 0; b < Buffers; b++) begin
-        logic [     LookaheadW-1:0] kept;
-        logic [LookaheadCountW-1:0] kept_bytes;
-        logic [     LookaheadW-1:0] chunk;
-        kept       = data[b];
-        kept_bytes = bytes[b];
-        if (active == 1'(b)) begin
-          kept       = kept >> (WordW * 32'(consume));
-          kept_bytes = kept_bytes - LookaheadCountW'(SlotBytes * 32'(consume));
-        end
-        if (pending && pending_buffer == 1'(b)) begin
-          chunk      = LookaheadW'(rdata >> (8 * 32'(drop[b])));
-          kept       = kept | (chunk << (8 * 32'(kept_bytes)));
-          kept_bytes = kept_bytes + LookaheadCountW'(LineBytes - 32'(drop[b]));
-          drop[b] <= '0;
-        end
-        if (grant[b]) begin
-          next_line[b] <= next_line[b] + 1'b1;
-        end
-        data[b]  <= kept;
-        bytes[b] <= kept_bytes;
-        if (release_valid && release_buffer == 1'(b)) begin
-          busy[b]  <= 1'b0;
-          data[b]  <= '0;
-          bytes[b] <= '0;
-        end
-        if (load_valid && load_buffer == 1'(b)) begin
-          busy[b]      <= 1'b1;
-          data[b]      <= '0;
-          bytes[b]     <= '0;
-          next_line[b] <= load_line;
-          drop[b]      <= load_drop;
-          col[b]       <= load_col;
-        end
+      pending_buffer <= release_valid ? !read_buffer : read_buffer;
+      if (release_valid) begin
+        busy[Front]      <= busy_next[Back];
+        data[Front]      <= data_next[Back];
+        bytes[Front]     <= bytes_next[Back];
+        next_line[Front] <= next_line_next[Back];
+        drop[Front]      <= drop_next[Back];
+        col[Front]       <= col_next[Back];
+        busy[Back]       <= 1'b0;
+        data[Back]       <= '0;
+        bytes[Back]      <= '0;
+        next_line[Back]  <= next_line_next[Front];
+        drop[Back]       <= drop_next[Front];
+        col[Back]        <= col_next[Front];
+      end else begin
+        busy      <= busy_next;
+        data      <= data_next;
+        bytes     <= bytes_next;
+        next_line <= next_line_next;
+        drop      <= drop_next;
+        col       <= col_next;
       end
     end
   end

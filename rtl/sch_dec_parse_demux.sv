@@ -29,13 +29,11 @@ module sch_dec_parse_demux
     input  logic      [      SliceRowW-1:0] next_slice_row,
     // lookahead
     output logic                            load_valid,
-    output logic                            load_buffer,
+    output logic                            load_back,
     output logic      [      SliceColW-1:0] load_col,
     output logic      [       LinePtrW-1:0] load_line,
     output logic      [      LineByteW-1:0] load_drop,
     output logic                            release_valid,
-    output logic                            release_buffer,
-    output logic                            active,
     output logic      [     SlotCountW-1:0] consume,
     input  logic      [          HeadW-1:0] head,
     input  logic      [LookaheadCountW-1:0] head_bytes,
@@ -107,12 +105,11 @@ module sch_dec_parse_demux
                       && next_switch && source_valid && !(fire && segment_end);
 
   assign load_valid = load_current || load_upcoming;
-  assign load_buffer = load_current ? active : !active;
+  assign load_back = !load_current;
   assign load_col = source_col;
   assign load_line = source.base + LinePtrW'(source.byte_off >> $clog2(LineBytes));
   assign load_drop = source.byte_off[LineByteW-1:0];
   assign release_valid = switching;
-  assign release_buffer = active;
 
   // ===========================================================================
   // Step
@@ -238,14 +235,12 @@ module sch_dec_parse_demux
     if (!rst_n) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
-      active          <= 1'b0;
       running         <= 1'b0;
       parse_done      <= 1'b0;
       overrun_pulse   <= 1'b0;
     end else if (frame_init) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
-      active          <= 1'b0;
       running         <= 1'b1;
       parse_done      <= 1'b0;
       overrun_pulse   <= 1'b0;
@@ -258,7 +253,6 @@ module sch_dec_parse_demux
         upcoming_loaded <= 1'b1;
       end
       if (switching) begin
-        active          <= !active;
         current_loaded  <= upcoming_loaded;
         upcoming_loaded <= 1'b0;
         if (!next_exists) begin

@@ -31,17 +31,18 @@ bind sch_dec_parse sch_dec_parse_chk u_sch_dec_parse_chk (
 );
 
 bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .window_shift    (frame.window_shift),
-    .alloc           (u_fetch.alloc),
-    .landed          (u_fetch.landed),
-    .freed           (u_fetch.freed),
-    .beat_take       (u_fetch.beat_take),
-    .outstanding     (u_fetch.outstanding),
-    .lookahead_bytes (u_buffer.bytes),
-    .lookahead_active(active),
-    .consume         (consume)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .window_shift   (frame.window_shift),
+    .alloc          (u_fetch.alloc),
+    .landed         (u_fetch.landed),
+    .freed          (u_fetch.freed),
+    .beat_take      (u_fetch.beat_take),
+    .outstanding    (u_fetch.outstanding),
+    .lookahead_bytes(u_buffer.bytes),
+    .consume        (consume),
+    .load_valid     (load_valid),
+    .release_valid  (release_valid)
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (

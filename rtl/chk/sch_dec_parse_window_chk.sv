@@ -17,9 +17,13 @@ module sch_dec_parse_window_chk
     input logic                                         beat_take,
     input logic [            11:0]                      outstanding,
     input logic [             1:0][LookaheadCountW-1:0] lookahead_bytes,
-    input logic                                         lookahead_active,
-    input logic [  SlotCountW-1:0]                      consume
+    input logic [  SlotCountW-1:0]                      consume,
+    input logic                                         load_valid,
+    input logic                                         release_valid
 );
+
+  // the buffer consumed by the running segment
+  localparam int Front = 0;
 
   logic [LinePtrW-1:0] window_lines;
 
@@ -50,7 +54,11 @@ module sch_dec_parse_window_chk
 
   a_consume_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(consume) * SlotBytes <= 32'(lookahead_bytes[lookahead_active]))
-  else $error("%m: %0d slots taken from %0d bytes", consume, lookahead_bytes[lookahead_active]);
+      32'(consume) * SlotBytes <= 32'(lookahead_bytes[Front]))
+  else $error("%m: %0d slots taken from %0d bytes", consume, lookahead_bytes[Front]);
+
+  a_load_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && release_valid))
+  else $error("%m: lookahead loaded and released in one clock");
 
 endmodule
