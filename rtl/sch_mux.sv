@@ -11,7 +11,8 @@ module sch_mux
     parameter int BALANCE_DEPTH = 4,
     parameter int SEGMENT_DEPTH = 4,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
-    parameter int OUTPUT_DEPTH  = 2
+    parameter int OUTPUT_DEPTH  = 2,
+    parameter int ROWS_IN_FLIGHT = 2
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -41,6 +42,7 @@ module sch_mux
   logic                                    held_seg_last;
   logic                                    held_slice_last;
   logic                                    held_row_last;
+  logic                                    held_row_first;
   logic                                    held_frame_last;
   logic [           1:0]                   held_step;
   logic [HdrMaxBits-1:0]                   held_hdr;
@@ -72,6 +74,7 @@ module sch_mux
       held_seg_last    <= step.tag.seg_last;
       held_slice_last  <= step.tag.slice_last;
       held_row_last    <= step.tag.row_last;
+      held_row_first   <= step.tag.slice_col == '0 && step.tag.row == '0;
       held_frame_last  <= step.tag.frame_last;
       held_step        <= step.step;
       held_hdr         <= step.hdr;
@@ -266,6 +269,7 @@ module sch_mux
     seg_in.slice      = held_slice;
     seg_in.row        = held_row;
     seg_in.slot       = segment_end ? slot_after : restart_slot;
+    seg_in.row_first  = held_row_first && segment_start;
     seg_in.slice_last = slice_end;
     seg_in.row_last   = held_row_last && segment_end;
     seg_in.frame_last = held_frame_last && segment_end;
@@ -307,7 +311,8 @@ module sch_mux
   sch_mux_beat_t beat;
 
   sch_mux_comb #(
-      .WINDOW_LINES(WINDOW_LINES)
+      .WINDOW_LINES  (WINDOW_LINES),
+      .ROWS_IN_FLIGHT(ROWS_IN_FLIGHT)
   ) u_comb (
       .clk             (clk),
       .rst_n           (rst_n),

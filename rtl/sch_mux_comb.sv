@@ -6,7 +6,8 @@ module sch_mux_comb
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int WINDOW_LINES = 8
+    parameter int WINDOW_LINES   = 8,
+    parameter int ROWS_IN_FLIGHT = 2
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -188,6 +189,9 @@ module sch_mux_comb
   // Segment open and close
   // ===========================================================================
 
+  localparam int RowsW = $clog2(ROWS_IN_FLIGHT + 1);
+
+  logic  [    RowsW-1:0] rows_open;
   logic                  frame_hold;
   logic                  frame_end_sent;
   logic  [SliceIdxW-1:0] run_slice;
@@ -203,7 +207,8 @@ module sch_mux_comb
   logic                  end_frame;
   post_e                 post_step;
 
-  assign open_now  = mode[current] == BankIdle && seg_valid && !seg.last && !frame_hold;
+  assign open_now = mode[current] == BankIdle && seg_valid && !seg.last && !frame_hold &&
+      !(seg.row_first && rows_open >= RowsW'(ROWS_IN_FLIGHT));
   assign close_now = running && &done && seg_valid && seg.last && mode[!current] == BankIdle;
   assign seg_ready = open_now || close_now;
 
@@ -506,6 +511,19 @@ module sch_mux_comb
           default:  mode[flush_bank] <= BankIdle;
         endcase
       end
+    end
+  end
+
+  // A slice row stays open from its first segment to its row mark. The memory
+  // agent tracks only a few open rows and holds a write that would open one
+  // more, so a new row waits here while the older rows' marks are queued
+  // behind zero fills. Otherwise the held write would block those marks.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_open <= '0;
+    end else begin
+      rows_open <= rows_open + RowsW'(open_now && seg.row_first) -
+          RowsW'(choose_zero && zero_offer.kind == WrRowEnd);
     end
   end
 

@@ -34,12 +34,14 @@ package sch_mux_pkg;
   // ---------------------------------------------------------------------------
   // Records
   // ---------------------------------------------------------------------------
-  // A segment start carries the restart slot, a segment end the next slot.
+  // A segment start carries the restart slot and whether it opens a slice
+  // row, a segment end the next slot.
   typedef struct packed {
     logic                 last;
     logic [SliceIdxW-1:0] slice;
     logic [SliceRowW-1:0] row;
     logic [SlotW-1:0]     slot;
+    logic                 row_first;
     logic                 slice_last;
     logic                 row_last;
     logic                 frame_last;

@@ -49,7 +49,9 @@ bind sch_mux sch_mux_chk #(
     .zero_level(u_zero.count)
 );
 
-bind sch_mux_comb sch_mux_comb_chk u_sch_mux_comb_chk (
+bind sch_mux_comb sch_mux_comb_chk #(
+    .ROWS_IN_FLIGHT(ROWS_IN_FLIGHT)
+) u_sch_mux_comb_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .slice_beats    (slice_beats),
@@ -71,7 +73,9 @@ bind sch_mux_comb sch_mux_comb_chk u_sch_mux_comb_chk (
     .cmd_beat       (cmd.beat),
     .cmd_len        (cmd.len),
     .beat_push      (beat_push),
-    .beat_last      (beat.last)
+    .beat_last      (beat.last),
+    .rows_open      (32'(rows_open)),
+    .row_mark_sent  (choose_zero && zero_offer.kind == WrRowEnd)
 );
 
 bind sch_mux_window sch_mux_window_chk #(

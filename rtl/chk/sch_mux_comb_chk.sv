@@ -5,7 +5,9 @@
 module sch_mux_comb_chk
   import sch_pkg::*;
   import sch_mux_pkg::*;
-(
+#(
+    parameter int ROWS_IN_FLIGHT = 2
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic               [ BeatOffW-1:0] slice_beats,
@@ -27,7 +29,9 @@ module sch_mux_comb_chk
     input logic               [ BeatOffW-1:0] cmd_beat,
     input logic               [BurstLenW-1:0] cmd_len,
     input logic                               beat_push,
-    input logic                               beat_last
+    input logic                               beat_last,
+    input int unsigned                        rows_open,
+    input logic                               row_mark_sent
 );
 
   // bank modes, in the order of the combiner's enum
@@ -103,6 +107,18 @@ module sch_mux_comb_chk
       zero_push_valid && zero_kind == ZeroFill |->
       zero_beats != '0 && 32'(zero_beat) + 32'(zero_beats) == 32'(slice_beats))
   else $error("%m: zero fill does not end at the region end");
+
+  // ===========================================================================
+  // Open slice rows
+  // ===========================================================================
+
+  a_rows_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rows_open <= ROWS_IN_FLIGHT)
+  else $error("%m: %0d slice rows open", rows_open);
+
+  a_row_mark_open :
+  assert property (@(posedge clk) disable iff (!rst_n) row_mark_sent |-> rows_open != 0)
+  else $error("%m: row mark with no slice row open");
 
   a_row_end_last :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -24,6 +24,7 @@ module sch_mux_tb
   localparam int ScenarioNarrow8 = 7;
   localparam int ScenarioSkew = 8;
   localparam int ScenarioOverrun = 9;
+  localparam int ScenarioRows = 10;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -206,6 +207,16 @@ module sch_mux_tb
         spr = 2;
         last_w = 8 * $urandom_range(32, 1);
         sr = 1;
+      end
+      ScenarioRows: begin
+        // one slice per row, far narrower than SLICE_W, so zero fills dominate
+        depth = 8;
+        bpp = 6;
+        slice_w = 232;
+        slice_h = 2 * $urandom_range(3, 1);
+        spr = 1;
+        last_w = 64;
+        sr = 30;
       end
       ScenarioOverrun: begin
         slice_w = 64 + 8 * $urandom_range(4);
@@ -488,6 +499,54 @@ module sch_mux_tb
   endfunction
 
   // ===========================================================================
+  // Open slice rows of the memory agent
+  // ===========================================================================
+
+  // The agent tracks a few open slice rows. A row opens with its first write
+  // and closes a memory round trip after its row mark, and a write that would
+  // open one more row waits.
+  localparam int AgentRows = 4;
+  localparam int AgentRoundTrip = 40;
+
+  int agent_row[$];
+  int agent_close[$];
+  int agent_waits = 0;
+
+  function automatic bit agent_row_open(int row);
+    foreach (agent_row[k]) if (agent_row[k] == row) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit agent_holds();
+    bit writes = wr_if.cmd_type == WrData || wr_if.cmd_type == WrZero;
+    return wr_if.cmd_valid && writes && !agent_row_open(
+        int'(wr_if.cmd_row)
+    ) && agent_row.size() >= AgentRows;
+  endfunction
+
+  function automatic void agent_track();
+    for (int k = agent_row.size() - 1; k >= 0; k--) begin
+      if (agent_close[k] >= 0 && int'(cycle) >= agent_close[k]) begin
+        agent_row.delete(k);
+        agent_close.delete(k);
+      end
+    end
+    if (wr_if.cmd_valid && !wr_if.cmd_ready && agent_holds()) agent_waits++;
+    if (wr_if.cmd_valid && wr_if.cmd_ready) begin
+      int row = int'(wr_if.cmd_row);
+      if ((wr_if.cmd_type == WrData || wr_if.cmd_type == WrZero) && !agent_row_open(row)) begin
+        agent_row.push_back(row);
+        agent_close.push_back(-1);
+      end else if (wr_if.cmd_type == WrRowEnd) begin
+        foreach (agent_row[k]) begin
+          if (agent_row[k] == row && agent_close[k] < 0)
+            agent_close[k] = int'(cycle) + AgentRoundTrip;
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Step driver
   // ===========================================================================
 
@@ -582,6 +641,8 @@ module sch_mux_tb
   function automatic void restart_frames();
     commands.delete();
     beats.delete();
+    agent_row.delete();
+    agent_close.delete();
     drive_frame  = 0;
     step_pointer = 0;
     if (frames.size() != 0) begin
@@ -638,7 +699,7 @@ module sch_mux_tb
         step_if.valid = 1'b0;
       end
     end
-    wr_if.cmd_ready = chance(cmd_percent);
+    wr_if.cmd_ready = chance(cmd_percent) && !agent_holds();
     wr_if.w_ready   = chance(w_percent);
   endtask
 
@@ -660,6 +721,7 @@ module sch_mux_tb
       return;
     end
     reset_seen = 1'b0;
+    agent_track();
     if (step_if.valid && step_if.ready) begin
       progress = 1'b1;
       if (frame_start_cycle < 0) frame_start_cycle = int'(cycle);
@@ -787,6 +849,7 @@ module sch_mux_tb
         "bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands, %0d cycles with the zero queue full",
         full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
+    $display("cycles with a write held by the open-row limit: %0d", agent_waits);
     if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
 
     if (SCENARIO == ScenarioSkew && forced_bursts == 0) begin
