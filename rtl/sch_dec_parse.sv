@@ -116,6 +116,7 @@ module sch_dec_parse
           frame.slice_beats  <= cfg.fmt.slice_beats;
           frame.window_shift <= window_shift(cfg.fmt.spr);
           frame.group_max    <= GroupLenW'(comp_max_step(depth10));
+          frame.fresh_grant  <= slot_grant(1'b1, {3{2'd2}}, slots_available(cfg.fmt.budget));
           frame.qp           <= cfg.fmt.qp_init;
           for (int comp = 0; comp < 3; comp++) begin
             frame.k_default[comp] <= k_default(comp, cfg.fmt.qp_init);

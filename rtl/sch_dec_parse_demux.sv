@@ -93,6 +93,7 @@ module sch_dec_parse_demux
     if (source_fresh) begin
       source           = '0;
       source.bits_left = frame.budget;
+      source.grant     = frame.fresh_grant;
       source.base      = base_line;
     end else begin
       source = (32'(source_col) < Cols) ? store[source_col] : '0;
@@ -115,19 +116,19 @@ module sch_dec_parse_demux
   // Step
   // ===========================================================================
 
-  sch_mode_e                                 block_mode;
-  logic                                      block_two;
-  logic      [SlotCountW-1:0]                slots;
-  logic                                      slots_ready;
-  logic                                      overrun;
-  sch_mode_e                                 hdr_mode;
-  logic                                      hdr_two;
-  logic      [          15:0]                hdr_map;
-  logic      [           4:0]                hdr_offset;
-  logic      [   HdrLenW-1:0]                hdr_length;
-  sch_val_t  [           2:0][          3:0] values;
-  logic      [           2:0][GroupLenW-1:0] lengths;
-  logic      [           2:0][       KW-1:0] k_used;
+  sch_mode_e                                                   block_mode;
+  logic                                                        block_two;
+  logic      [SlotCountW-1:0]                                  slots;
+  logic                                                        slots_ready;
+  logic                                                        overrun;
+  sch_mode_e                                                   hdr_mode;
+  logic                                                        hdr_two;
+  logic      [          15:0]                                  hdr_map;
+  logic      [           4:0]                                  hdr_offset;
+  logic      [   HdrLenW-1:0]                                  hdr_length;
+  logic      [           2:0][GroupMaxBits-1:0]                group_bits;
+  logic      [           2:0][ GroupValues-1:0][GroupLenW-1:0] starts;
+  logic      [           2:0][   GroupLenW-1:0]                lengths;
 
   sch_dec_parse_step u_step (
       .ctx        (current),
@@ -146,9 +147,9 @@ module sch_dec_parse_demux
       .hdr_map    (hdr_map),
       .hdr_offset (hdr_offset),
       .hdr_length (hdr_length),
-      .values     (values),
-      .lengths    (lengths),
-      .k_used     (k_used)
+      .group_bits (group_bits),
+      .starts     (starts),
+      .lengths    (lengths)
   );
 
   assign fire           = running && current_loaded && slots_ready && (step != 2'd3 || block_ready);
@@ -163,50 +164,118 @@ module sch_dec_parse_demux
   assign slice_end_col  = col;
   assign slice_end_row  = slice_row;
 
+  always_ff @(posedge clk) begin
+    if (fire && step == 2'd0) begin
+      block_mode <= hdr_mode;
+      block_two  <= hdr_two;
+    end
+  end
+
+  // ===========================================================================
+  // Parsed step record
+  // ===========================================================================
+
+  // Values are decoded a clock after their step, off the step loop. A block is
+  // pushed a clock after its step 3 and always finds room, because step 3
+  // waits for a ready queue and nothing else pushes in between.
+  typedef struct packed {
+    logic [1:0]                                 step;
+    sch_mode_e                                  mode;
+    logic                                       two;
+    logic [15:0]                                map;
+    logic [4:0]                                 offset;
+    logic [HdrLenW-1:0]                         hdr_len;
+    logic [2:0][GroupMaxBits-1:0]               bits;
+    logic [2:0][GroupValues-1:0][GroupLenW-1:0] starts;
+    logic [2:0][GroupLenW-1:0]                  lengths;
+    sch_tag_t                                   tag;
+  } parsed_t;
+
+  parsed_t parsed;
+  logic    parsed_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_init) begin
+      parsed_valid <= 1'b0;
+    end else begin
+      parsed_valid <= fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire) begin
+      parsed.step    <= step;
+      parsed.mode    <= (step == 2'd0) ? hdr_mode : block_mode;
+      parsed.two     <= (step == 2'd0) ? hdr_two : block_two;
+      parsed.map     <= hdr_map;
+      parsed.offset  <= hdr_offset;
+      parsed.hdr_len <= hdr_length;
+      parsed.bits    <= group_bits;
+      parsed.starts  <= starts;
+      parsed.lengths <= lengths;
+      parsed.tag     <= tag;
+    end
+  end
+
   // ===========================================================================
   // Block assembly
   // ===========================================================================
 
-  sch_code_t             code;
-  sch_code_t             code_next;
-  logic      [CostW-1:0] cost;
-  logic      [CostW-1:0] cost_next;
+  sch_val_t  [      2:0][GroupValues-1:0] values;
+  logic      [      2:0][         KW-1:0] k_used;
+  sch_code_t                              code;
+  sch_code_t                              code_next;
+  logic      [CostW-1:0]                  cost;
+  logic      [CostW-1:0]                  cost_next;
+
+  for (genvar comp = 0; comp < 3; comp++) begin : g_group
+    sch_dec_parse_group #(
+        .COMP(comp)
+    ) u_group (
+        .bits   (parsed.bits[comp]),
+        .starts (parsed.starts[comp]),
+        .mode   (parsed.mode),
+        .two    (parsed.two),
+        .step   (parsed.step),
+        .depth10(frame.depth10),
+        .rate   (frame.rate),
+        .k      (frame.k_default[comp]),
+        .values (values[comp]),
+        .k_used (k_used[comp])
+    );
+  end
 
   always_comb begin
     code_next = code;
     cost_next = cost;
-    if (step == 2'd0) begin
+    if (parsed.step == 2'd0) begin
       code_next         = '0;
-      code_next.mode    = hdr_mode;
-      code_next.two     = hdr_two;
-      code_next.map     = hdr_map;
-      code_next.offset  = hdr_offset;
-      code_next.hdr_len = hdr_length;
-      cost_next         = CostW'(hdr_length);
+      code_next.mode    = parsed.mode;
+      code_next.two     = parsed.two;
+      code_next.map     = parsed.map;
+      code_next.offset  = parsed.offset;
+      code_next.hdr_len = parsed.hdr_len;
+      cost_next         = CostW'(parsed.hdr_len);
     end
     for (int comp = 0; comp < 3; comp++) begin
-      for (int v = 0; v < 4; v++) begin
-        code_next.comp[comp].val[4*step+v] = values[comp][v];
+      for (int v = 0; v < GroupValues; v++) begin
+        code_next.comp[comp].val[GroupValues*parsed.step+v] = values[comp][v];
       end
-      code_next.comp[comp].k[step] = k_used[comp];
-      code_next.comp[comp].len[step] = lengths[comp];
-      cost_next = cost_next + CostW'(lengths[comp]);
+      code_next.comp[comp].k[parsed.step] = k_used[comp];
+      code_next.comp[comp].len[parsed.step] = parsed.lengths[comp];
+      cost_next = cost_next + CostW'(parsed.lengths[comp]);
     end
   end
 
-  assign block_valid = fire && step == 2'd3;
-  assign block_tag   = tag;
+  assign block_valid = parsed_valid && parsed.step == 2'd3;
+  assign block_tag   = parsed.tag;
   assign block_cost  = cost_next;
   assign block_code  = code_next;
 
   always_ff @(posedge clk) begin
-    if (fire) begin
+    if (parsed_valid) begin
       code <= code_next;
       cost <= cost_next;
-      if (step == 2'd0) begin
-        block_mode <= hdr_mode;
-        block_two  <= hdr_two;
-      end
     end
   end
 

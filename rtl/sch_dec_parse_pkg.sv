@@ -29,6 +29,15 @@ package sch_dec_parse_pkg;
   localparam int LookaheadCountW = $clog2(LookaheadBytes + 1);
 
   // ---------------------------------------------------------------------------
+  // Group codes
+  // ---------------------------------------------------------------------------
+  localparam int GroupValues = 4;
+  localparam int CodeMaxW = QCap + 2 ** KW - 1;
+  localparam int CodeStarts = (GroupValues - 1) * CodeMaxW + 1;
+  localparam int CodeEnds = GroupValues * CodeMaxW + 1;
+  localparam int CodeSpanW = CodeStarts + CodeMaxW;
+
+  // ---------------------------------------------------------------------------
   // Funnels
   // ---------------------------------------------------------------------------
   localparam int HdrFunnelW = HdrMaxBits + WordW;
@@ -37,9 +46,22 @@ package sch_dec_parse_pkg;
   localparam int CompFillW = $clog2(CompFunnelW + 1);
   localparam int ByteOffW = BudgetW - 3;
 
+  // Slots pulled by the next step, worked out when the step before consumes
   typedef struct packed {
+    logic                       hdr;
+    logic [2:0][1:0]            comp;
+    logic [2:0][SlotCountW-1:0] first;
+    logic [SlotCountW-1:0]      total;
+  } grant_t;
+
+  // A funnel still holds the bits its last step consumed, and the next step
+  // drops them while it fills, so the two shifts run side by side.
+  typedef struct packed {
+    grant_t                      grant;
     logic [HdrFunnelW-1:0]       hdr_funnel;
     logic [2:0][CompFunnelW-1:0] comp_funnel;
+    logic [HdrLenW-1:0]          hdr_drop;
+    logic [2:0][GroupLenW-1:0]   comp_drop;
     logic [HdrFillW-1:0]         hdr_fill;
     logic [2:0][CompFillW-1:0]   comp_fill;
     logic [BudgetW-1:0]          bits_left;
@@ -64,8 +86,44 @@ package sch_dec_parse_pkg;
     logic [BeatOffW-1:0]     slice_beats;
     logic [WindowShiftW-1:0] window_shift;
     logic [GroupLenW-1:0]    group_max;
+    grant_t                  fresh_grant;
     logic [QpW-1:0]          qp;
     logic [2:0][KW-1:0]      k_default;
   } frame_t;
+
+  // ---------------------------------------------------------------------------
+  // Slot assignment of the decoder model
+  // ---------------------------------------------------------------------------
+  function automatic logic [SlotCountW-1:0] slots_available(logic [BudgetW-1:0] bits_left);
+    logic [SlotCountW-1:0] available;
+    available = '0;
+    for (int m = 1; m <= StepSlotsMax; m++) begin
+      if (bits_left >= BudgetW'(WordW * m)) begin
+        available = SlotCountW'(m);
+      end
+    end
+    return available;
+  endfunction
+
+  // The substreams are served in the order H, Y, Co, Cg while slots last, so
+  // each one gets what is left after the wants ahead of it.
+  function automatic grant_t slot_grant(logic hdr_want, logic [2:0][1:0] want,
+                                        logic [SlotCountW-1:0] available);
+    grant_t                  grant;
+    logic   [SlotCountW-1:0] ahead;
+    logic   [SlotCountW-1:0] room;
+
+    grant     = '0;
+    grant.hdr = hdr_want && available != '0;
+    ahead     = SlotCountW'(hdr_want);
+    for (int comp = 0; comp < 3; comp++) begin
+      grant.first[comp] = (ahead > available) ? available : ahead;
+      room              = (available > ahead) ? available - ahead : '0;
+      grant.comp[comp]  = (SlotCountW'(want[comp]) > room) ? room[1:0] : want[comp];
+      ahead             = ahead + SlotCountW'(want[comp]);
+    end
+    grant.total = (ahead > available) ? available : ahead;
+    return grant;
+  endfunction
 
 endpackage

@@ -46,11 +46,14 @@ bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .fire     (fire),
-    .ctx      (current),
-    .ctx_next (step_next),
-    .slots    (slots),
-    .group_max(frame.group_max)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fire       (fire),
+    .ctx        (current),
+    .ctx_next   (step_next),
+    .slots      (slots),
+    .group_max  (frame.group_max),
+    .step       (step),
+    .block_valid(block_valid),
+    .block_ready(block_ready)
 );
