@@ -317,7 +317,7 @@ every rate and depth                         rate6, rate8, rate10
 1 and 30 slices per row                      slices
 last slice of 8 pixels                       last_slice, slices
 smallest legal slice of every rate           min_slice, cfg_check
-slice wider than the frame                   last_slice
+slice wider than the frame                   last_slice, wide_slice
 burst split at a 4 KB boundary               rate10, slices, random
 addresses wrapping at 2^32                   slices
 eight writes or reads open                   throughput_480, gaps
@@ -350,5 +350,7 @@ The present bench has the following limits.
   PARSE_OVERRUN is expected.
 * The same-clock cases of the interface datasheet, section 4.5, are not
   aimed at, nor DEC_WAIT.
+* A test ends at the first event that does not arrive within its limit, so
+  the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow
   the frame's last line, and the test accepts either.
