@@ -10,8 +10,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second review of the
 plan followed with five further cases. Each finding below gives the failing
 case, its severity, the fix now in the specification, and the test or run
-that covers it. A covering entry marked *planned* names a test that is in the
-test plan but not yet in the suite.
+that covers it. Tests named ``tb_*`` are top-level tests, the others unit
+tests or the model's self-test.
 
 1 First Review
 ==============
@@ -35,7 +35,8 @@ The findings of the first review are listed in the following table.
      - Midpoint bit counts are fixed per depth and rate, so the forced-mode
        reserve is one number per configuration and midpoint is always
        allowed. Fullness starts at the tail reserve.
-     - model self-test (budget and noise cases), ``decide`` unit test
+     - model self-test (budget and noise cases), ``decide_all``,
+       ``tb_noise``
    * - R2
      - A group of four values with escapes needs up to 88 bits, but one
        48-bit slot per step cannot feed it and the parser stalls or
@@ -43,16 +44,16 @@ The findings of the first review are listed in the following table.
      - serious
      - Before each step the model assigns slots until the fill reaches the
        substream's largest step.
-     - ``mux`` unit test (largest groups in consecutive steps), model
-       self-test
+     - ``mux_large`` and ``mux_random_*`` (largest groups in consecutive
+       steps), model self-test
    * - R3
      - An 8-pixel last slice, or a 64x2 slice at 6 bpp, cannot hold its
        opening slots and reserves.
      - serious
      - A narrower last slice gets the full-slice budget, and a geometry below
        the smallest legal slice is refused.
-     - ``regs`` unit test (legality), top-level narrow-slice and refused
-       geometry tests
+     - ``regs_default`` (legality), ``tb_cfg_check``, ``tb_min_slice``,
+       ``tb_last_slice``
    * - R4
      - A new QP table followed by a partial update makes the decoder misparse
        the untouched slices.
@@ -60,33 +61,33 @@ The findings of the first review are listed in the following table.
      - The format set is committed only at the end of a full-frame encode or
        by an explicit commit, and a partial update with another format set
        is refused.
-     - ``regs`` unit test, top-level partial-update test
+     - ``regs_default`` (commit rules), ``tb_partial``, ``tb_format_change``
    * - R5
      - A one-slice update while the panel refreshes can decode a slice with
        an old head and a new tail.
      - serious
      - The memory agent orders encoder writes and decoder reads of one slice
        row (see S2).
-     - ``fm_agent`` unit test, top-level partial-update test
+     - ``fm_agent_directed``, ``tb_partial``, ``tb_concurrent``
    * - R6
      - With 64-pixel slices a next-segment burst issued at segment start
        arrives too late and the decoder reaches 2.56 pixels per clock.
      - serious
      - One read window per slice of the row, refilled by consumption at
        least two segments ahead.
-     - top-level throughput test with 64-pixel slices at 10 bpp
+     - ``tb_throughput_64`` (4.000 pixels per clock in both directions)
    * - R7
      - Re-bursting from an old waiting header slot costs more than one beat
        per clock.
      - minor
      - A waiting header slot is written by its own short strobed burst.
-     - ``mux`` unit test (bus beats per clock)
+     - ``mux_random_*`` (bus beats per clock, at most 0.48 measured)
    * - R8
      - Equal-cost candidates and search offsets -k and +k have no defined
        order, so encoder and decoder can drift.
      - minor
      - One total tie order for the decision and the search.
-     - ``decide`` unit test (equal-J ties), model self-test
+     - ``decide_all`` (equal-J ties in every pair), model self-test
    * - R9
      - A shared multiplying quantizer puts four multipliers in series in one
        clock.
@@ -99,7 +100,8 @@ The findings of the first review are listed in the following table.
      - minor
      - Segment length is per slice, the model never assigns a slot past the
        budget, and the final part-word is zero.
-     - ``mux`` unit test, model self-test, top-level memory compare
+     - ``mux_narrow``, ``tb_last_slice``, model self-test, the memory
+       compare of every top-level test
 
 2 Second Review
 ===============
@@ -124,7 +126,7 @@ each of them as listed in the following table.
      - A format-changing full frame waits until the decoder has finished its
        current frame, and the decoder starts no further frame until that
        frame is committed.
-     - ``regs`` unit test (hold rule), top-level format-change test
+     - ``regs_default`` (hold rule with a waiting SOF), ``tb_format_change``
    * - S2
      - Choosing old or new per slice deadlocks when the decoder waits in one
        slice for words that the encoder writes only after it has passed
@@ -132,7 +134,7 @@ each of them as listed in the following table.
      - serious
      - The order is settled per slice row, so a waiting side never needs the
        other to pass a slice it holds.
-     - ``fm_agent`` unit test (interlock cases)
+     - ``fm_agent_directed`` (interlock cases in both directions)
    * - S3
      - The decoder reads a header word that the encoder has masked with
        WSTRB and writes only much later.
@@ -140,18 +142,20 @@ each of them as listed in the following table.
      - A slice row completes only when every write of the row, late header
        bursts included, has been acknowledged, and the decoder does not enter
        a row that has started and not completed.
-     - ``fm_agent`` unit test, top-level partial-update test
+     - ``fm_agent_directed``, ``tb_partial``, ``tb_concurrent``
    * - S4
      - Zero-filling easy slices at the end of each slice row stalls the
        encoder for about 4,500 clocks in every 28,800.
      - serious
      - Whole zero beats are queued and written in idle write cycles, before
        the row's completion marker.
-     - ``mux`` unit test, top-level throughput test on a flat frame (planned)
+     - ``mux_random_*``, ``tb_throughput_flat`` (4.000 pixels per clock;
+       in the long set, run by hand)
    * - S5
      - A forced midpoint block in a low-QP slice exceeds the error bound of
        its rate-control QP.
      - serious
      - The block QP of a midpoint block is ``QP_MAX``, whose bound covers the
        midpoint error at every rate.
-     - model self-test, top-level error-bound check on noise
+     - model self-test, the error-bound check of every top-level test
+       (``tb_noise``)
