@@ -2,7 +2,9 @@
 // sch_tb_port_chk.sv : protocol assertions on the ports of sch_top
 // =============================================================================
 
-module sch_tb_port_chk (
+module sch_tb_port_chk
+  import sch_tb_dpi_pkg::*;
+(
     input logic         clk,
     input logic         rst_n,
     input logic         irq,
@@ -66,15 +68,15 @@ module sch_tb_port_chk (
 
   a_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(handshakes))
-  else $error("a valid, ready or irq output is unknown");
+  else tb_fail("a valid, ready or irq output is unknown");
 
   a_pready :
   assert property (@(posedge clk) rst_n |-> pready)
-  else $error("pready is low outside reset");
+  else tb_fail("pready is low outside reset");
 
   a_apb_known :
   assert property (@(posedge clk) rst_n && psel |-> !$isunknown({prdata, pslverr}))
-  else $error("prdata or pslverr is unknown during an access");
+  else tb_fail("prdata or pslverr is unknown during an access");
 
   // ===========================================================================
   // Valid held until ready, payload stable
@@ -85,47 +87,47 @@ module sch_tb_port_chk (
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ))
-  else $error("AW valid or payload changed before ready");
+  else tb_fail("AW valid or payload changed before ready");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       w_payload
   ))
-  else $error("W valid or payload changed before ready");
+  else tb_fail("W valid or payload changed before ready");
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ))
-  else $error("AR valid or payload changed before ready");
+  else tb_fail("AR valid or payload changed before ready");
 
   a_m_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_payload
   ))
-  else $error("m_axis valid or payload changed before ready");
+  else tb_fail("m_axis valid or payload changed before ready");
 
   a_aw_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> !$isunknown(aw_payload))
-  else $error("AW payload unknown while valid");
+  else tb_fail("AW payload unknown while valid");
 
   a_ar_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> !$isunknown(ar_payload))
-  else $error("AR payload unknown while valid");
+  else tb_fail("AR payload unknown while valid");
 
   a_w_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> !$isunknown(
       {m_axi_wstrb, m_axi_wlast}
   ))
-  else $error("W strobes or last unknown while valid");
+  else tb_fail("W strobes or last unknown while valid");
 
   a_m_axis_known :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> !$isunknown(
       m_axis_payload
   ))
-  else $error("m_axis payload unknown while valid");
+  else tb_fail("m_axis payload unknown while valid");
 
 endmodule
