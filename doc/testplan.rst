@@ -177,8 +177,8 @@ test that counted no check fails.
 The assertions are listed in the following table. The reset assertion is in
 ``tb`` and the others are bound into ``sch_top``. A failed assertion counts as
 a failed check of the test. The design's own bound checkers stay active, and a
-failure of one ends the run with a non-zero exit, which fails the test as
-well.
+failure of one makes the simulator exit non-zero, which fails the test even
+where the testbench's own checks passed.
 
 =======================  ======================================================
 Assertion                Property
