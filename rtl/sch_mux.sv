@@ -43,6 +43,7 @@ module sch_mux
   logic                                    held_slice_last;
   logic                                    held_row_last;
   logic                                    held_row_first;
+  logic [ SliceColW-1:0]                   first_col;
   logic                                    held_frame_last;
   logic [           1:0]                   held_step;
   logic [HdrMaxBits-1:0]                   held_hdr;
@@ -51,6 +52,9 @@ module sch_mux
   logic [ CompCount-1:0][   GroupLenW-1:0] held_len;
 
   assign step.ready = alive && (!held || fire);
+
+  // A partial update starts each slice row at the window's first column
+  assign first_col  = cfg.win.partial ? cfg.win.win_col0 : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +78,7 @@ module sch_mux
       held_seg_last    <= step.tag.seg_last;
       held_slice_last  <= step.tag.slice_last;
       held_row_last    <= step.tag.row_last;
-      held_row_first   <= step.tag.slice_col == '0 && step.tag.row == '0;
+      held_row_first   <= step.tag.slice_col == first_col && step.tag.row == '0;
       held_frame_last  <= step.tag.frame_last;
       held_step        <= step.step;
       held_hdr         <= step.hdr;
