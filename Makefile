@@ -99,6 +99,16 @@ UNIT_TESTS :=
 TOP_TESTS  ?=
 
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
+include dv/model/model.mk
+
+# The reference model's self-test, and the image quality targets measured
+# with it over the image set at full size. Each builds in its own folder.
+UNIT_TESTS += model_selftest model_quality
+
+TEST_model_selftest = $(MAKE) --no-print-directory -s model-test \
+  MODEL_BUILD=$(BUILD)/model-selftest && echo "PASS model self-test"
+TEST_model_quality = $(MAKE) --no-print-directory -s model-quality BUILD=$(BUILD)/quality \
+  MODEL_BUILD=$(BUILD)/quality/model && echo "PASS image quality targets"
 
 TEST_TIMEOUT ?= 900
 TEST_JOBS    ?= $(shell nproc)
