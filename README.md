@@ -1,19 +1,120 @@
 # Schorl-FBC
 
 Schorl-FBC is a fixed-rate frame-buffer compressor and decompressor for the
-frame memory of a display driver IC. RGB at four pixels per clock is coded
-3:1 or 4:1 into slices of exact size that decode independently, written to
-frame memory over AXI4 and decoded back to a pixel stream.
+frame memory of a display driver IC. RGB at four pixels per clock, 8 or 10
+bits per sample, is coded 3:1 or 4:1 into slices of exact size that decode
+independently. The slices are written to frame memory over a 128-bit AXI4
+master and decoded back to a pixel stream. The block runs on one 80 MHz clock
+and targets IHP SG13G2.
 
-The slice format is specified in `doc/format.rst`, the ports and registers in
-`doc/interface.rst`. The design is being built unit by unit; this file lists
-what works as it lands.
+```
+            +--------------------------- encoder --------------------------+
+ s_axis --->| ingest -> midpoint/two-color -> decide -> coder -> mux        |---+
+ (120 bit)  | YCoCg-R   evaluator             budget    Golomb   48-bit    |   |
+            | 2-line    (transform, DPCM,     rule,     Rice     slots,    |   |
+            | buffer     block prediction     tie                strobed   |   |
+            |            not built yet)       order              bursts    |   v
+            +--------------------------------------------------------------+ frame
+                                                                              memory
+            +--------------------------- decoder --------------------------+ agent ---> AXI4
+ m_axis <---| raster out <- reconstruction <- parser (read windows,        |<--+        (128 bit)
+ (120 bit)  | 3-line ring    midpoint,         decoder model,             |
+            |                two-color         four parsers)              |
+            +--------------------------------------------------------------+
+ APB4 ----> registers: shadows at SOF, committed format set, status, interrupt
+```
+
+## Features
+
+* Slice format of its own, specified bit for bit in `doc/format.rst`: five
+  block codes (transform, DPCM, block prediction, midpoint, flat or
+  two-color), group Golomb-Rice codes, rate control with a virtual buffer,
+  and four substreams multiplexed in 48-bit words so that a decoder parses
+  the components in parallel. Every slice ends at its budget to the bit.
+* Ports and registers as specified in `doc/interface.rst`: AXI4-Stream
+  pixels in and out with SOF and EOL in TUSER, a 128-bit AXI4 master with at
+  most 8 writes and 8 reads outstanding, and an APB4 register block with the
+  C header `sw/sch_regs.h`.
+* Framing errors repaired so that memory always holds a decodable frame,
+  illegal configurations refused, partial updates in whole slices, and a
+  per-slice-row order between encoder writes and decoder reads so that every
+  decoded frame shows each slice row wholly old or wholly new.
+* Three builds from the parameters `SCH_HAS_10BIT` and `SCH_HAS_BP`:
+  default, `no10` and `nobp`.
+
+The encoder currently offers only the midpoint and flat or two-color codes
+to its decision. The transform, DPCM and block-prediction evaluators, the
+neighbourhood store with its k context, and rate control are not built yet;
+the decision, the coder, the multiplexer and the parser already carry their
+interfaces. The C++ reference model in `dv/model/` implements the whole
+format.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | design, one module per file, listed in `rtl/sch.f`; bound checkers in `rtl/chk/` |
+| `dv/` | C++ reference model, top-level testbench, unit tests, image set generator, mutant table |
+| `doc/` | format, interface datasheet, design review record, test plan |
+| `syn/` | timing constraints |
+| `sw/` | register header |
+| `tools/` | the tool bindings, see `tools/README.rst` |
 
 ## Build and test
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-`.ci/run` installs what the checks need and runs the same command. The tools
-that run each step and their versions are listed in `tools/README.rst`.
+`.ci/run` installs what the checks need and runs the same command. `make
+mutants` applies each one-line fault of `dv/mutants/table.tsv` (deliberate
+test bugs, applied to copies of the tree only) and runs the test named for
+it. `make synth` synthesizes the whole design at the slow corner, and `make -f dv/model/model.mk model-quality` measures
+image quality with the reference model. The tools behind each step and their
+versions are listed in `tools/README.rst`.
+
+## Measured results
+
+The figures below were measured on the current design with the make target
+named in each row. The throughput runs use a frame memory that answers in 40
+cycles, and count pixels per clock from the first to the last beat of the
+frame.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Mean RGB PSNR, 8-bit images at 6 bpp | 36 dB | 49.75 dB | `model-quality` (reference model) |
+| Mean RGB PSNR, 8-bit images at 8 bpp | 40 dB | 50.82 dB | `model-quality` (reference model) |
+| Mean RGB PSNR, 10-bit images at 10 bpp | 40 dB | 64.13 dB | `model-quality` (reference model) |
+| Encoder throughput, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
+| Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
+| Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.11 ns (393,833 cells, 8.58 mm² with 12 SRAM macros) | `synth` |
+| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `mutants` |
+
+The quality figures come from the reference model with all five codes and
+the reset register tables. The PSNR of an exactly reconstructed image enters
+a mean at 60 dB for 8-bit and 72 dB for 10-bit images. Without those images
+the means are 42.6, 44.4 and 60.2 dB. The RTL matches the model bit for bit
+for the codes it offers, which the top-level tests check on every slice,
+block and pixel.
+
+## Known issues
+
+* The transform, DPCM and block-prediction evaluators, the neighbourhood
+  store with the k context and rate control are not built. The decoder
+  reconstructs such blocks as midpoint grey and parses their Golomb-Rice
+  groups with the default k. The tests that need them are listed in
+  `dv/known_issues.txt`.
+* Full-scale noise does not force midpoint in every block of the reference
+  model, because the early blocks of a slice may spend the budget freely and
+  the reset lambda table favours transform at high QP.
+* With the reset register tables the weakest images stay low (22.75 dB at
+  6 bpp), because the fullness thresholds are only 80 bits apart. Two better
+  tables are given in `dv/model/README.rst`; the reset values are unchanged.
+* A slice wider than the frame (legal today, for example a 64-pixel frame
+  with 232-pixel slices) has more zero fill per slice row than the spaced
+  zero bursts can write, so the encoder stalls its input there. It completes
+  every frame, but below four pixels per clock.
+* Timing is the synthesis tool's estimate. Layout, static timing at both
+  corners, equivalence checking, coverage and formal proofs have not been
+  run yet.
