@@ -135,16 +135,16 @@ at ``p``. A bit sequence written as ``1 1 0`` is appended left to right.
 Every block carries a header chunk in substream H. It starts with the mode
 code, which is a prefix code read one bit at a time.
 
-====================  ===========  =================================================
-Mode                  Bit sequence Further header fields
-====================  ===========  =================================================
-Transform             ``0 0``      none
-DPCM                  ``0 1``      none
-Block prediction      ``1 0``      offset index ``o + 16``, 5 bits
-Midpoint              ``1 1 0``    none
-Flat or two-color     ``1 1 1``    flag (0 flat, 1 two-color), then for two-color the
-                                   16-bit map, bit ``i`` for pixel ``i``
-====================  ===========  =================================================
+====================  ============  ===================================================
+Mode                  Bit sequence  Further header fields
+====================  ============  ===================================================
+Transform             ``0 0``       none
+DPCM                  ``0 1``       none
+Block prediction      ``1 0``       offset index ``o + 16``, 5 bits
+Midpoint              ``1 1 0``     none
+Flat or two-color     ``1 1 1``     flag (0 flat, 1 two-color), then for two-color the
+                                    16-bit map, bit ``i`` for pixel ``i``
+====================  ============  ===================================================
 
 The longest header chunk is 20 bits (``S_H``).
 
