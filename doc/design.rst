@@ -1,0 +1,422 @@
+.. =============================================================================
+.. design.rst : internal design description of Schorl-FBC
+.. =============================================================================
+
+################################
+Schorl-FBC Design Description
+################################
+
+Schorl-FBC is built as one encoder pipeline and one decoder pipeline that
+meet at a shared frame memory agent, with a register block that sequences
+their frames. Blocks of 8 by 2 pixels travel between the units with a tag
+(``sch_tag_t``) that names the slice, slice column and row, block position,
+block number ``n`` of ``nb`` and the segment, slice, row and frame ends. The
+encoder works through the frame in raster order, so the segments of the
+slices of one slice row interleave and every unit that follows a slice keeps
+a context per slice column. The bit stream is defined in the slice format
+specification and the ports and registers in the interface datasheet, and
+neither is repeated here.
+
+1 Units
+=======
+
+The units, their files and their jobs are listed in the following table.
+Every unit has a checker module (``sch_<unit>_chk``) attached with ``bind``.
+
+==============  ==================================  ==========================================
+Unit            Files                               Job
+==============  ==================================  ==========================================
+Registers       ``sch_regs``, ``sch_regs_apb``,     APB4 register file, derived format values
+                ``sch_regs_cfg``,                   and legality after a settling time,
+                ``sch_regs_ctl``, ``sch_regs_pkg``  shadows, committed format set, frame
+                                                    sequencing, status and interrupts
+Ingest          ``sch_ingest``,                     Input framing and repair, frame and window
+                ``sch_ingest_frame``,               geometry, colour transform, two-line ring,
+                ``sch_ingest_geom``,                block reader with tags and two-value test
+                ``sch_ingest_lbuf``,
+                ``sch_ingest_blocks``,
+                ``sch_ingest_pkg``
+Evaluator       ``sch_ev_mp``                       Midpoint and flat or two-color candidates
+                                                    with their distortion
+Decision        ``sch_decide``                      Join of the candidates, budget rule,
+                                                    Lagrangian choice, bits used per slice
+Coder           ``sch_ent_enc``                     Block code to one header chunk and four
+                                                    groups per component, as four steps
+Mux             ``sch_mux``, ``sch_mux_slots``,     Encoder slot model, 48-bit word funnels,
+                ``sch_mux_funnel``,                 write combining into strobed bursts, zero
+                ``sch_mux_window``,                 fill, row and frame marks
+                ``sch_mux_comb``,
+                ``sch_mux_zero``, ``sch_mux_pkg``
+Memory agent    ``sch_fm_agent``,                   AXI4 write and read paths, slice
+                ``sch_fm_agent_wr``,                addressing, 4 KB split, open slice rows
+                ``sch_fm_agent_rd``,                and the ordering interlock
+                ``sch_fm_agent_burst``,
+                ``sch_fm_agent_rows``
+Parser          ``sch_dec_parse``,                  Decoder frame start, read windows,
+                ``sch_dec_parse_fetch``,            lookahead, decoder slot model, header and
+                ``sch_dec_parse_buffer``,           group parsing
+                ``sch_dec_parse_seq``,
+                ``sch_dec_parse_demux``,
+                ``sch_dec_parse_step``,
+                ``sch_dec_parse_group``,
+                ``sch_dec_parse_header``,
+                ``sch_dec_parse_pkg``
+Reconstruction  ``sch_dec_recon``                   Samples of midpoint and two-color blocks,
+                                                    midpoint grey for the others
+Output          ``sch_dec_out``                     Block-to-raster ring, inverse colour
+                                                    transform, AXI4-Stream output
+Shared          ``sch_pkg``, ``sch_fifo``,          Widths and arithmetic, flop FIFO, RAM
+                ``sch_ram_sp``, interfaces,         wrapper, top level with flat ports
+                ``sch_top``
+==============  ==================================  ==========================================
+
+2 Internal Interfaces
+=====================
+
+The units are joined by the SystemVerilog interfaces in the following
+table. Every interface that carries blocks, steps or commands uses a valid
+and ready handshake unless stated.
+
+================  ================  ==============  ========================================
+Interface         From              To              Transfer unit and rate
+================  ================  ==============  ========================================
+``sch_cfg_if``    registers         every unit      Format set, window, QP table and lambda
+                                                    table, held for a frame (``enc_cfg`` and
+                                                    ``dec_cfg``)
+``sch_ctl_if``    registers and     units and       Frame control levels and one-clock event
+                  units             registers       pulses
+``sch_blk_if``    ingest            evaluator       One source block (16 YCoCg pixels, tag,
+                                                    two-value flag, QP) per four clocks
+``sch_cand_if``   evaluators        decision        One candidate per block and mode
+                                                    (offered flag, distortion, cost, code,
+                                                    reconstruction)
+``sch_code_if``   decision          coder           One chosen code per block, with QP and
+                                                    cost
+``sch_rec_if``    decision,         not connected   One reconstructed block per pulse, with
+                  reconstruction                    mode and QP, no ready
+``sch_step_if``   coder             mux             One step per clock (header chunk in step
+                                                    0, one group per component), four per
+                                                    block
+``sch_wr_if``     mux               memory agent    Commands of up to 16 beats, one 128-bit
+                                                    beat with strobes per clock
+``sch_rd_if``     parser            memory agent    Commands of up to 16 beats, one 128-bit
+                                                    beat per clock, tagged with the slice
+                                                    column
+``sch_dblk_if``   parser            reconstruction  Up to one parsed block per four clocks,
+                                                    with QP and cost
+``sch_pix_if``    reconstruction    output          Up to one reconstructed block per four
+                                                    clocks
+================  ================  ==============  ========================================
+
+The external ports use ``sch_axis_if``, ``sch_axi_if`` and ``sch_apb_if``
+inside the design and are flattened in ``sch_top``.
+
+3 Pipeline Rates
+================
+
+Both pipelines run at four pixels per clock. The encoder works at one block
+per four clocks. The ring of the ingest alternates write and read slots, and
+the block reader sends the two words of a block on consecutive read slots.
+The evaluator keeps a block four clocks in its input register and sums the
+distortion of one group of four pixels a clock. The decision takes a block
+through its join, multiply and rule stages in four clocks. The coder turns a
+block into four steps, one step per clock, through a field stage and a
+packing stage. The mux takes one step a clock, and the agent moves one beat
+a clock on each AXI data channel.
+
+The decoder mirrors this. The parser completes one step per clock and so one
+block per four clocks. Reconstruction registers one block per transfer, and
+the output sends one beat of four pixels per clock from its ring.
+
+Backpressure in the encoder starts at the memory agent, which holds a command
+for the ordering interlock, for its limit of eight outstanding bursts, or for
+the AXI ready signals. It then fills the mux output queues (two entries), the
+balance and segment FIFOs (four entries), the step register, the coder, the
+decision and the evaluator, and reaches the block queue of the ingest (three
+entries). The block reader stops, the ring fills and ``s_axis_tready`` falls.
+In the decoder, backpressure starts at ``m_axis_tready``. The output ring
+fills, reconstruction stops, and step 3 of the parser waits for room in its
+two-entry block queue. The lookahead then stops consuming, the read windows
+fill and the fetch stops issuing reads. Read data is never held by the
+parser, because a read is issued only into window lines already allocated.
+
+4 Per-Slice Contexts
+====================
+
+The units that follow a slice across segments keep the state listed in the
+following table for every slice column. The contexts of the decision, the
+mux and the demux start fresh at the first block of a slice instead of being
+cleared at frame start.
+
+===========================  ========================================  ======================
+Unit                         Kept per slice column                     Storage
+===========================  ========================================  ======================
+Decision                     Bits used so far in the slice (26 bits)   ``sch_ram_sp``, 32
+                                                                       words, in flops
+Mux slot model               Fill count of each substream, next slot,  Flops, 30 entries
+                             room left in the budget
+Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Flops, 30 entries each
+                             bit count, waiting slots and their count
+Parser fetch                 Read row, read beat, read done,           Flops, 32 entries
+                             allocated, landed and freed lines, next
+                             slice base, consumer row and base
+Parser demux                 Slot grant of the next step, header and   Flops, 30 entries
+                             component funnels with their drop and
+                             fill counts, bits left, byte offset,
+                             window base
+Parser read buffer           Read window of the slice column           RAM (section 5)
+===========================  ========================================  ======================
+
+The decision reads its context in the multiply stage and writes it back on
+release, so the next block of the same slice, which launches at least one
+clock later, reads the updated count.
+
+5 RAMs
+======
+
+Every RAM is an instance of ``sch_ram_sp``. The wrapper keeps arrays of up to
+4096 bits in flops. Larger ones are tiled from 256x48 macros when they have at
+most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
+number of 512-word rows, and from 512x64 macros otherwise. The instances are
+listed in the following table.
+
+==============  ==========  =============  ==============================
+Store           Unit        Words x width  Macros
+==============  ==========  =============  ==============================
+Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Slice contexts  decision    32 x 26        none, 832 bits in flops
+Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
+==============  ==========  =============  ==============================
+
+A word of the line ring and of the raster ring holds eight YCoCg pixels of
+32 bits, which is one line of a block. The line ring holds two lines of the
+widest frame plus 32 words. The raster ring holds three lines, because line 1
+of a block row is still being read while the next row writes its own line 1,
+and is rounded up to a power of two so that its pointers wrap by themselves.
+A line of the read buffer holds two beats. The design has 12 macros in every
+build.
+
+6 Frame Sequencing
+==================
+
+The registers, the ingest, the agent and the parser sequence the frames with
+the signals in the following table. The rules they implement are given in the
+interface datasheet, sections 3.5 and 4.2.
+
+===================  ===========  ================================================
+Signal               From         Meaning
+===================  ===========  ================================================
+``sof_allow``        registers    Encoder enabled, derived values settled, no
+                                  encode running, and no format change pending
+                                  while the decoder is busy
+``sof_take``         ingest       An SOF beat is accepted into the beat register
+``sof_pending``      ingest       An SOF beat waits at the port while the encoder
+                                  is enabled
+``enc_frame_done``   agent        The frame mark has passed and every burst before
+                                  it has its write response
+``dec_start_allow``  registers    Decoder enabled, not busy, no format hold, and
+                                  no format-changing SOF about to be taken
+``dec_frame_start``  parser       The parser starts a frame, being idle with an
+                                  empty fetch and block queue
+``dec_frame_done``   output       The last beat of the frame leaves ``m_axis``
+===================  ===========  ================================================
+
+The ingest accepts an SOF only with ``sof_allow`` and when its block reader
+has finished the previous frame. On ``sof_take`` the registers load the
+encoder shadows. The configuration and partial-update OK flags are sampled in
+the same clock, and a refused frame is decided from them once the SOF beat
+sits in the beat register. An accepted take sets the encoder busy state.
+When it starts a full frame whose format set differs from the committed one
+while ``DEC_EN`` is set, it also sets the format hold (``FMT_HOLD``).
+``enc_frame_done`` clears both and, for a full frame, copies the shadow
+format set into the committed set. A ``COMMIT`` in the same clock wins.
+
+The decoder must not start in the clock in which a format-changing frame is
+taken, so ``dec_start_allow`` is low while such an SOF is pending and its
+take is allowed. On ``dec_frame_start`` the registers copy the committed set
+into ``dec_cfg``. The parser then loads its per-frame constants and finds the
+slice row count by a restoring division of FRAME_H by SLICE_H, one bit per
+clock, before it runs. Within the mux, the first segment of the next frame
+waits until the frame mark has left the zero queue.
+
+7 Write Path
+============
+
+7.1 Slot model and funnels
+--------------------------
+
+The mux holds each step in a step register and runs the decoder model of the
+slice format specification, section 5.1, on the slice column's context. One
+step can be granted up to seven slots, one for the header and two for each
+component, and never more than the room left in the budget. Each of the four
+funnels appends its chunk to the partial word and emits the completed 48-bit
+words. A slot granted before its word is complete is kept as a waiting slot
+and filled when the word completes. At slice end every waiting slot leaves,
+with the partial word padded with zeros.
+
+7.2 Balance FIFOs
+-----------------
+
+A step fires only when each of the four balance FIFOs and the segment FIFO
+has room. It pushes the words each substream completed, with their slot
+numbers, into that substream's balance FIFO (four entries). A segment start
+pushes a record with the restart slot, which is the lower of the next slot
+and the oldest waiting component slot, and a segment end pushes one with the
+next slot. The FIFOs let the substreams run unevenly against the write
+combiner.
+
+7.3 Line windows
+----------------
+
+The write combiner has two banks, each a window of eight lines. A line holds
+eight slots, which fill exactly three beats, and slot ``j`` starts at byte
+``6j`` of its line. A segment opens the idle bank at its restart slot, and
+the four ports place one word each per clock by slot number. The bank sends a
+16-beat burst once 16 beats from its head are filled, and sends the rest of
+the head line when a word lies beyond the window. Unfilled slots go out as
+zeros under low strobes. At segment end the bank flushes up to the highest
+slot placed, or at slice end up to the last byte below the next slot, while
+the other bank opens the next segment. A flushing bank drops a head beat
+without strobes instead of sending it empty. Flush bursts go first, then
+window bursts, short bursts, zero fills and marks.
+
+7.4 Late words
+--------------
+
+A word whose first beat has already left the window, or leaves in the same
+clock, cannot be placed there. It is taken into a short burst register, one
+word a clock with the header first, and written as a burst of one or two
+beats with the strobes of its six bytes.
+
+7.5 Zero fill and marks
+-----------------------
+
+At slice end the window zeroes the rest of the last line. The beats from the
+first one that holds no byte below the next slot up to the end of the slice
+region go into the zero queue (32 entries), which cuts them into 16-beat
+``WrZero`` commands. The agent writes those beats as zeros with every strobe
+set, so no data crosses the write interface. Zero fills are sent at least 32
+clocks apart, because each holds one of the agent's eight outstanding bursts
+for a whole memory round trip and back-to-back fills would stall the data
+bursts behind them. The row mark (``WrRowEnd``) waits for the last short
+burst, so that it follows every write of the row, and the frame mark
+(``WrFrameEnd``) follows the last row mark.
+
+At most two slice rows are open in the mux, from a row's first segment to its
+row mark. A segment that starts a third row waits. The agent tracks only four
+open rows and holds a write that would open a fifth, and that held write would
+otherwise block the row marks queued behind zero fills.
+
+7.6 Agent write side
+--------------------
+
+The agent takes commands into a two-entry queue, passes them through the
+interlock of section 9, and computes the burst address in three stages (the
+partial products of slice index and slice size, the beat address from
+FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
+bursts are outstanding. Write data passes a two-entry FIFO, and the write
+responses count the completed bursts.
+
+8 Read Path
+===========
+
+8.1 Read windows
+----------------
+
+The read buffer is split into one window per slice column. A window holds
+``512 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
+SPR, so a frame of 17 to 30 slices per row has windows of 16 lines (512
+bytes). The fetch visits the columns in turn and takes the visited column's
+state into registers one clock before it decides the request. It never picks
+a column twice in a row. A burst waits for a quarter window of room, at most
+8 lines, and then takes what fits up to 16 beats and the end of the slice. A
+column reads at most one slice ahead of its consumer. Once every column of
+the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
+that row. Read beats are joined in pairs into lines, and a landing line wins
+the RAM port over the lookahead.
+
+8.2 Decoder model and lookahead
+-------------------------------
+
+The parser runs the decoder model of the slice format specification, section
+5.1, per slice column. The slots of the next step are worked out when the
+step before consumes and kept in the context, so a step starts from a
+ready grant. Two lookahead buffers of three lines (96 bytes) each sit in
+front of the read buffer. The front buffer feeds the running segment and the back buffer is
+filled for the next one. A segment switch moves the back buffer to the front,
+so the step always reads its head of seven slots from a register.
+
+8.3 Four parsers
+----------------
+
+One step serves four parsers side by side, the header funnel and the Y, Co
+and Cg funnels. Each funnel pulls its granted slots from the head and drops
+the bits its last step consumed while it fills. The Golomb-Rice code starts
+of a group follow each other as one-hot vectors, so each code costs an AND-OR
+instead of a shift and an add. A short substream reads zeros past its fill,
+so the step still completes. Group values are decoded a clock after their
+step, off the step loop, and the block is pushed a clock after its step 3.
+The demux keeps the running context and the next segment's context in
+registers, and writes the running one back to the per-column store at the
+end of its segment.
+
+8.4 Reconstruction and output
+-----------------------------
+
+Reconstruction rebuilds midpoint and two-color blocks and gives every other
+block the component midpoints. The output writes each block as two ring words
+and reads the ring in raster order, reads taking the port first. It holds the
+first block row of a frame until the whole row is in, so that its two lines
+leave at one beat per clock.
+
+9 Ordering Interlock
+====================
+
+The agent enforces the slice-row ordering of the interface datasheet, section
+3.5. It keeps one queue of open slice rows for the encoder and one for the
+decoder, four rows each. A row enters the encoder queue with the first data
+or zero burst of the row that the agent passes, and the decoder queue with the
+first read. ``WrRowEnd`` or ``RdRowEnd`` marks the row's end with the count of
+bursts issued before it. The oldest row leaves once it is marked and the
+completed bursts (write responses or last read beats) reach that count. The
+8-bit counts stay within half their range of each other, so the sign of
+their difference orders them.
+
+A write that starts a row is held while the decoder queue holds the row, while
+a read claims the same row in the same clock, or while the encoder queue is
+full. A read that enters a row is held while the encoder queue holds the row
+or the decoder queue is full. When both claim the same row in one clock, the
+read goes first. A read held by the encoder raises ``dec_wait``.
+
+10 Builds
+=========
+
+The three builds of the interface datasheet, section 3.8, differ only in the
+parameters ``SCH_HAS_10BIT`` and ``SCH_HAS_BP`` of ``sch_top``, and the sample
+widths are the same in all of them. With ``SCH_HAS_10BIT`` low, every unit
+that reads the bit depth ties its 10-bit select low, and the legality check
+refuses 10-bit formats. With ``SCH_HAS_BP`` low, the decision never allows a
+block-prediction candidate, and reconstruction gives a block-prediction block
+the midpoints and pulses ``bp_unsupported``. The parser parses block-prediction blocks alike in
+every build. Both parameters can be read in the ``BUILD`` register.
+
+11 Not Built Yet
+================
+
+The parts listed below are missing. Their interfaces are already in place, so
+they can be added without changing the units around them.
+
+* Transform, DPCM and block-prediction evaluators. Their ``sch_cand_if``
+  instances are tied off in ``sch_top`` with valid low, and the decision's
+  ``CAND_PRESENT`` parameter (``5'b11000``) marks them absent, so their join
+  slots count as held with nothing offered. The coder already codes the
+  headers and groups of all five modes, and the parser parses them.
+* Neighbourhood store and k context. The decision and reconstruction drive
+  ``sch_rec_if`` with every reconstructed block, its mode and QP, and nothing
+  receives it yet. The coder codes the k that each group carries in its code,
+  and the parser reads every Golomb-Rice group with the default k for
+  QP_INIT.
+* Rate control. The ingest hands QP_INIT to every block as its QP, and the
+  block cost travels on ``sch_code_if`` and ``sch_dblk_if`` without being
+  used.
