@@ -55,7 +55,7 @@ format.
 |---|---|
 | `rtl/` | design, one module per file, listed in `rtl/sch.f`; bound checkers in `rtl/chk/` |
 | `dv/` | C++ reference model, top-level testbench, unit tests, image set generator, mutant table |
-| `doc/` | format, interface datasheet, design review record, test plan |
+| `doc/` | format, interface datasheet, design description, design review record, test plan |
 | `syn/` | timing constraints |
 | `sw/` | register header |
 | `tools/` | the tool bindings, see `tools/README.rst` |
