@@ -152,6 +152,10 @@ Error bound           every sample of every encoder block         every pulse of
                       of the block's mode and block QP (slice
                       format, section 3.9), flat and two-color
                       exact
+Decoder error bound   every sample of every decoder block         every pulse of
+                      against the source of an expected frame     ``dec_rec``
+                      it may come from, with the bound of the
+                      block's mode and block QP
 Decoded frames        the model's decoding of frame memory as     each complete
                       the decoder reads it, every slice row       output frame
                       equal to one expected frame throughout
@@ -162,11 +166,18 @@ Registers             values read over APB against expected       each access
                       values, pslverr and prdata of every access
 ====================  ==========================================  ===============
 
-An expected decoded frame is added before the decoder may read the data. For
-a frame still to be encoded, the expected frame is built from the model's
-encoding of the slices that frame will write. The newest expected frame is
-tracked, so a test can require that the last decoded frame shows the newest
-memory contents throughout.
+An expected decoded frame is added before the decoder may read the data. It
+carries the source image of an encoded full frame when the memory it is
+decoded from equals the model's encoding of that frame in the same format set.
+A decoder block is held to the error bound only against expected frames that
+carry a source, and it passes when it lies within the bound of one of those
+that the block or its slice still matches. Memory loaded by other means,
+partial updates and poisoned reads leave the expected frame without a source,
+so their blocks are not judged against the bound. For a frame still to be
+encoded, the expected frame is built from the model's encoding of the slices
+that frame will write. The newest expected frame is tracked, so a test can
+require that the last decoded frame shows the newest memory contents
+throughout.
 
 Every check is counted, and the counts are printed at the end of a test. A
 test that counted no check fails.
@@ -216,11 +227,12 @@ pixels to the build folder by the first test that needs it.
 =======
 
 Frames are 256 by 64 pixels unless stated. Every test that encodes checks the
-slice regions, the encoder reconstruction and the error bound, and every test
-that decodes checks the decoded frames and the decoder reconstruction, as in
-section 1.5. The tests are listed in the following table, with the section of
-the interface datasheet (I) or slice format (F), or the design review finding,
-that each covers.
+slice regions, the encoder reconstruction and the error bound. Every test
+that decodes checks the decoded frames and the decoder reconstruction, and
+the decoder error bound where the source is known, as in section 1.5. The
+tests are listed in the following table, with the section of the interface
+datasheet (I) or slice format (F), or the design review finding, that each
+covers.
 
 =======================  ===================================================  ============
 Test                     Stimulus and specific checks                         Covers
@@ -234,7 +246,9 @@ cfg_check                CFG_OK at and below the smallest SLICE_H of every    I 
                          rate for widths 64 to 1920, and each further         R3
                          legality rule, also against the model, CFG_OK low
                          during the check after a write
-rate6, rate8, rate10     each rate with four images, random QP_INIT           F 1.2
+rate6, rate8, rate10     each rate with four images, random QP_INIT, every    F 1.2,
+                         decoder block of every frame held to the error       F 3.9
+                         bound
 slices                   1, 2, 3, 4, 15, 29 and 30 slices per row, a base     I 2.2, F 2.1
                          that wraps at 2^32
 last_slice               last slices of 8 to 56 pixels, a slice wider than    F 2.1, R3,
@@ -344,8 +358,9 @@ The present bench has the following limits.
   control is exercised only through ``decode_full``.
 * The block QP of a flat/two-color block is not compared, because the format
   defines none.
-* The error bound is checked on encoder blocks. Decoder blocks are compared
-  with the model instead.
+* The error bound is checked on decoder blocks only where the source of the
+  decoded frame is known, and the rate tests require it for every block.
+  Blocks of memory loaded by other means are compared with the model only.
 * ``FMT_HOLD`` is sampled by polling, so a hold shorter than a few clocks can
   be missed.
 * Slices of a frame decoded with a poisoned read are compared with the

@@ -28,6 +28,7 @@ enum Check {
   kCheckEncRec,
   kCheckDecRec,
   kCheckBound,
+  kCheckDecBound,
   kCheckAxi,
   kCheckStream,
   kCheckRegister,
@@ -146,6 +147,7 @@ struct DecodeExpect {
   std::map<int64_t, BlockInfo> blocks;
   bool overrun = false;
   bool bp_unsupported = false;
+  std::shared_ptr<const EncodeExpect> source;  // encoded frame that memory holds, if any
 };
 
 int64_t block_key(int slice, int n);

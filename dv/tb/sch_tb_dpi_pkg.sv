@@ -136,6 +136,7 @@ package sch_tb_dpi_pkg;
   );
   import "DPI-C" function int tb_dec_last_newest();
   import "DPI-C" function int tb_dec_rec_frames();
+  import "DPI-C" function int tb_dec_bound_blocks();
   import "DPI-C" function int tb_dec_rec_open();
   import "DPI-C" function int tb_dec_frame_cycle(input int which);
 

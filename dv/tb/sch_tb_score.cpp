@@ -25,7 +25,7 @@ void clear_allowed_reads();
 
 const char* const kCheckNames[kCheckCount] = {
     "memory slices", "output pixels", "output frames", "encoder blocks", "decoder blocks",
-    "error bounds",  "AXI transfers", "output beats",  "register values"};
+    "error bounds", "decoder error bounds", "AXI transfers", "output beats", "register values"};
 
 namespace {
 
@@ -191,8 +191,16 @@ std::deque<std::shared_ptr<EncodeExpect>> encode_queue;
 std::map<int, std::shared_ptr<EncodeExpect>> encode_frames;
 bool require_midpoint = false;
 
-void check_bound(const EncodeExpect& frame, int slice, int n, int mode, int qp,
-                 const svBitVecVal* pix) {
+struct BoundMiss {
+  int pixel = 0;
+  int comp = 0;
+  int recon = 0;
+  int source = 0;
+  int bound = 0;
+};
+
+bool within_bound(const EncodeExpect& frame, int slice, int n, int mode, int qp,
+                  const svBitVecVal* pix, BoundMiss& miss) {
   const SchConfig& cfg = frame.cfg;
   for (int i = 0; i < 16; ++i) {
     int source[3];
@@ -201,16 +209,24 @@ void check_bound(const EncodeExpect& frame, int slice, int n, int mode, int qp,
     unpack(pix[i], recon);
     for (int comp = 0; comp < 3; ++comp) {
       const int bound = error_bound(cfg, mode, comp, qp);
-      const int error = std::abs(recon[comp] - source[comp]);
-      count(kCheckBound);
-      if (error > bound) {
-        fail("encoder slice %d block %d pixel %d component %d: %s at QP %d reconstructs %d "
-             "from %d, error %d above the bound %d",
-             slice, n, i, comp, mode_name(mode), qp, recon[comp], source[comp], error, bound);
-        return;
+      if (std::abs(recon[comp] - source[comp]) > bound) {
+        miss = {i, comp, recon[comp], source[comp], bound};
+        return false;
       }
     }
   }
+  return true;
+}
+
+void check_bound(const EncodeExpect& frame, int slice, int n, int mode, int qp,
+                 const svBitVecVal* pix) {
+  BoundMiss miss;
+  count(kCheckBound, 48);
+  if (!within_bound(frame, slice, n, mode, qp, pix, miss))
+    fail("encoder slice %d block %d pixel %d component %d: %s at QP %d reconstructs %d "
+         "from %d, error %d above the bound %d",
+         slice, n, miss.pixel, miss.comp, mode_name(mode), qp, miss.recon, miss.source,
+         std::abs(miss.recon - miss.source), miss.bound);
 }
 
 bool block_qualifies(const EncodeExpect& frame, int slice, int n) {
@@ -360,8 +376,40 @@ void describe_decoder_mismatch(int slice, int n, int mode, const svBitVecVal* pi
        "slice or frame", slice, n);
 }
 
+uint64_t decoder_bound_blocks = 0;
+
+// A decoded block must keep the error bound against the source of one of
+// the frames it may come from. Frames whose source is unknown, such as
+// memory loaded by other means, are left out.
+void check_decoder_bound(uint64_t allowed, int slice, int n, int mode, int qp,
+                         const svBitVecVal* pix) {
+  const EncodeExpect* first = nullptr;
+  BoundMiss first_miss;
+  for (size_t index = 0; index < candidates.size(); ++index) {
+    if (!(allowed >> index & 1) || !candidates[index]->source) continue;
+    const EncodeExpect& frame = *candidates[index]->source;
+    BoundMiss miss;
+    if (within_bound(frame, slice, n, mode, qp, pix, miss)) {
+      count(kCheckDecBound, 48);
+      ++decoder_bound_blocks;
+      return;
+    }
+    if (!first) {
+      first = &frame;
+      first_miss = miss;
+    }
+  }
+  if (!first) return;
+  count(kCheckDecBound, 48);
+  ++decoder_bound_blocks;
+  fail("decoder slice %d block %d pixel %d component %d: %s at QP %d reconstructs %d from %d "
+       "of frame %d, error %d above the bound %d",
+       slice, n, first_miss.pixel, first_miss.comp, mode_name(mode), qp, first_miss.recon,
+       first_miss.source, first->id, std::abs(first_miss.recon - first_miss.source),
+       first_miss.bound);
+}
+
 void decoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
-  (void)qp;
   if (candidates.empty()) {
     fail("decoder reconstructed slice %d block %d while no frame was expected", slice, n);
     return;
@@ -394,6 +442,7 @@ void decoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
   }
   auto slice_mask = frame.slices.find(slice);
   if (slice_mask == frame.slices.end()) slice_mask = frame.slices.emplace(slice, all).first;
+  check_decoder_bound(match ? match : slice_mask->second, slice, n, mode, qp, pix);
   const uint64_t narrowed = slice_mask->second & match;
   const uint64_t groups = frame.groups & group_bits(narrowed);
   if (narrowed == 0 || groups == 0) {
@@ -690,6 +739,16 @@ extern "C" int tb_dec_expect(int clear) {
   sch_decode(cfg, mem, candidate->rgb, &blocks, &candidate->overrun, &candidate->bp_unsupported);
   for (const BlockInfo& info : blocks) candidate->blocks[block_key(info.slice, info.n)] = info;
 
+  // The source is known when memory holds exactly the model's image of a
+  // full frame in this format.
+  for (auto entry = encode_frames.rbegin(); entry != encode_frames.rend(); ++entry) {
+    const EncodeExpect& frame = *entry->second;
+    if (!frame.cfg.partial && same_format(frame.cfg, cfg) && frame.image == mem) {
+      candidate->source = entry->second;
+      break;
+    }
+  }
+
   candidate->group = -1;
   for (const auto& other : candidates)
     if (same_format(other->cfg, cfg)) candidate->group = other->group;
@@ -739,6 +798,9 @@ extern "C" int tb_dec_expect_frame(int id, int clear) {
 extern "C" int tb_dec_last_newest() { return last_frame_newest ? 1 : 0; }
 
 extern "C" int tb_dec_rec_frames() { return int(decoded_rec_frames); }
+
+// Decoder blocks judged against the source of the frame they decode
+extern "C" int tb_dec_bound_blocks() { return int(decoder_bound_blocks); }
 
 extern "C" int tb_dec_rec_open() { return decode_frame.open ? 1 : 0; }
 

@@ -347,10 +347,19 @@ endtask
 // Rates, geometry and content
 // =============================================================================
 
+// Every decoded block is also held to the error bound against its source.
 task automatic encode_decode_list(input tb_cfg_t cfg, input string images[$]);
+  int judged;
   foreach (images[index]) begin
     cfg.qp_init = int'($urandom_range(qp_max(cfg)));
+    judged = tb_dec_bound_blocks();
     encode_decode(cfg, images[index]);
+    expect_true($sformatf(
+                "%0d decoder blocks of %s held to the error bound, expected %0d",
+                tb_dec_bound_blocks() - judged,
+                images[index],
+                cfg.frame_w * cfg.frame_h / 16
+                ), tb_dec_bound_blocks() - judged == cfg.frame_w * cfg.frame_h / 16);
   end
 endtask
 
