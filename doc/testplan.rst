@@ -293,6 +293,13 @@ concurrent               three full frames back to back while the decoder     I 
                          runs, every slice row of every decoded frame from    S3
                          one of them or from the memory before, the last
                          frame new
+dec_wait                 a full frame in the same format set, sent with 70 %  I 3.5
+                         input gaps while the decoder runs back to back
+                         without blanking, so the decoder reaches a slice
+                         row the encoder has open, DEC_WAIT set, no other
+                         event than ENC_DONE and DEC_DONE, every slice row
+                         of every decoded frame wholly old or new, the last
+                         frame new
 decode_full              memory filled by the model with every mode, then     I 4.2, F 3
                          COMMIT and decoding
 bp_unsupported           the same in the build without block prediction,      I 3.8
@@ -345,6 +352,7 @@ reset during encoder writes and decoder      reset
 reads
 encoder held by FMT_HOLD                     format_change
 slice row written while the decoder runs     partial
+decoder held by DEC_WAIT                     dec_wait
 every block mode in the decoder              decode_full
 block prediction in a build without it       bp_unsupported
 ===========================================  ==============================
@@ -367,7 +375,9 @@ The present bench has the following limits.
   model's decoding of the junk data, which also decides whether
   PARSE_OVERRUN is expected.
 * The same-clock cases of the interface datasheet, section 4.5, are not
-  aimed at, nor DEC_WAIT.
+  aimed at.
+* ``dec_wait`` checks that DEC_WAIT is set, not at which slice row or for
+  how long the decoder waited.
 * A test ends at the first event that does not arrive within its limit, so
   the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow

@@ -1063,6 +1063,50 @@ task automatic test_concurrent();
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
 endtask
 
+// The decoder runs frame after frame while a new full frame arrives with
+// input gaps, so it laps the encoder and must wait at a slice row that is
+// still being written.
+task automatic test_dec_wait();
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  logic    [31:0] want;
+  int             id;
+  int             start;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0011_0000);
+  configure(cfg);
+  encode_image("ppm:testsrc");
+
+  // Decoder back to back on the committed frame
+  tb_panel_timing(0, 0, 0);
+  void'(tb_dec_expect(1));
+  clear_irq();
+  start = tb_panel_frames();
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  wait_panel_frames(start + 1, "the first decoded frame");
+
+  // New frame in the same format set, taken slowly
+  tb_src_gaps(70);
+  id = tb_src_frame("ppm:zoneplate", 41, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the frame the decoder laps", enc_limit, status);
+  check_encoded(id);
+  tb_src_gaps(0);
+  start = tb_panel_frames();
+  wait_panel_frames(start + 2, "two frames after the encode");
+  set_ctrl(1'b1, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("the last decoded frame shows the new frame", tb_dec_last_newest() == 1);
+  expect_register(RegDecFrames, tb_panel_frames() - dec_base);
+  expect_register(RegStatus, 32'h0,
+                  (32'h1 << StatusEncBusy) | (32'h1 << StatusDecBusy) | (32'h1 << StatusFmtHold));
+
+  // Both directions done, the wait seen and no error event
+  read_irq(status);
+  expect_true($sformatf("DEC_WAIT is set (IRQ_STATUS 0x%08h)", status), status[IrqDecWait]);
+  want = (32'h1 << IrqEncDone) | (32'h1 << IrqDecDone) | (32'h1 << IrqDecWait);
+  void'(expect_equal("IRQ_STATUS after the lapped frame", status, want));
+endtask
+
 // =============================================================================
 // Throughput
 // =============================================================================
@@ -1263,6 +1307,7 @@ task automatic run_test();
     "reset_random": test_reset_random();
     "format_change": test_format_change();
     "concurrent": test_concurrent();
+    "dec_wait": test_dec_wait();
     "throughput_480":
     throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "ppm:testsrc");
     "throughput_64":
