@@ -1,4 +1,5 @@
 rtl/sch_pkg.sv
+rtl/sch_pred_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_fifo.sv
 rtl/sch_axis_if.sv
@@ -8,6 +9,8 @@ rtl/sch_cfg_if.sv
 rtl/sch_ctl_if.sv
 rtl/sch_blk_if.sv
 rtl/sch_cand_if.sv
+rtl/sch_nbr_if.sv
+rtl/sch_fb_if.sv
 rtl/sch_code_if.sv
 rtl/sch_rec_if.sv
 rtl/sch_step_if.sv
