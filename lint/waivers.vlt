@@ -37,3 +37,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/sch_wr_if.sv" -match "*'w_last'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/sch_decide_chk.sv" -match "*'in_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/sch_decide_chk.sv" -match "*'in_offered'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/sch_decide_chk.sv" -match "*'held'*"
+
+// The neighbourhood store reads only the position fields of a fed-back tag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sch_fb_if.sv" -match "*'tag'*"

@@ -30,6 +30,8 @@ rtl/sch_ingest_lbuf.sv
 rtl/sch_ingest_blocks.sv
 rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
+rtl/sch_enc_nbr_pred.sv
+rtl/sch_enc_nbr.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv
