@@ -1,0 +1,240 @@
+// =============================================================================
+// sch_enc_nbr_chk.sv : neighbourhood store checker
+// =============================================================================
+
+module sch_enc_nbr_chk
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+#(
+    parameter bit SCH_HAS_BP = 1'b1
+) (
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      depth10,
+    input logic                                      blk_valid,
+    input logic                                      blk_ready,
+    input sch_tag_t                                  blk_tag,
+    input sch_blk_t                                  blk_pix,
+    input logic                                      blk_two,
+    input logic      [      QpW-1:0]                 blk_qp,
+    input logic                                      fb_valid,
+    input logic      [SliceIdxW-1:0]                 fb_slice,
+    input logic      [SliceColW-1:0]                 fb_slice_col,
+    input logic      [BlockNumW-1:0]                 fb_n,
+    input logic                                      read_go,
+    input logic                                      write_go,
+    input logic      [SliceIdxW-1:0]                 write_slice,
+    input logic      [SliceColW-1:0]                 write_slice_col,
+    input logic      [BlockNumW-1:0]                 write_n,
+    input logic      [          5:0]                 head_outstanding,
+    input logic      [          3:0]                 valid,
+    input logic      [          3:0]                 ready,
+    input sch_tag_t                                  out_tag,
+    input sch_blk_t                                  out_pix,
+    input logic                                      out_two,
+    input logic      [      QpW-1:0]                 out_qp,
+    input logic                                      out_above_valid,
+    input sch_ycc_t  [          1:0][NbrWinCols-1:0] out_above,
+    input logic      [          2:0]                 out_pred,
+    input sch_kctx_t                                 out_k
+);
+
+  localparam int QpAhead = 8;
+  localparam int Consumers = 4;
+  localparam int CountMax = 63;
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  localparam int BlkW = $bits(sch_tag_t) + $bits(sch_blk_t) + 1 + QpW;
+  localparam int NbrW = BlkW + 1 + $bits(out_above) + 3 + $bits(sch_kctx_t);
+
+  sch_hs_chk #(
+      .WIDTH(BlkW)
+  ) u_in_hs_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(blk_valid),
+      .ready(blk_ready),
+      .data ({blk_tag, blk_pix, blk_two, blk_qp})
+  );
+
+  for (genvar index = 0; index < Consumers; index++) begin : g_out_hs
+    if (index != 2 || SCH_HAS_BP) begin : g_used
+      sch_hs_chk #(
+          .WIDTH(NbrW)
+      ) u_out_hs_chk (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .valid(valid[index]),
+          .ready(ready[index]),
+          .data ({out_tag, out_pix, out_two, out_qp, out_above_valid, out_above, out_pred, out_k})
+      );
+    end
+  end
+
+  if (!SCH_HAS_BP) begin : g_no_bp
+    a_no_bp_valid :
+    assert property (@(posedge clk) disable iff (!rst_n) !valid[2])
+    else $error("%m: block offered to the absent block-prediction evaluator");
+  end
+
+  a_fb_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fb_valid))
+  else $error("%m: fb valid unknown");
+
+  a_ready_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_ready |-> blk_valid)
+  else $error("%m: block taken without valid");
+
+  // ===========================================================================
+  // Fork
+  // ===========================================================================
+
+  // every consumer takes a block before the next one is offered
+  logic [Consumers-1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= (owed & ~(valid & ready)) | (blk_ready ? {1'b1, SCH_HAS_BP, 1'b1, 1'b1} : '0);
+    end
+  end
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_ready |-> (owed & ~(valid & ready)) == '0)
+  else $error("%m: a block replaced one that a consumer had not taken");
+
+  a_offered_while_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) valid == owed)
+  else $error("%m: valid %b differs from the blocks owed %b", valid, owed);
+
+  // ===========================================================================
+  // Output fields
+  // ===========================================================================
+
+  a_above_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |->
+      out_above_valid == (out_tag.row != '0))
+  else $error("%m: above_valid does not follow the block row");
+
+  a_pred_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |->
+      out_pred != 3'd0 && (out_tag.row != '0 || out_pred == 3'd1))
+  else $error("%m: predictor %0d out of range or not 1 in block row 0", out_pred);
+
+  a_qp_range :
+  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |-> out_qp <= qp_max(depth10))
+  else $error("%m: QP %0d above QP_MAX", out_qp);
+
+  function automatic logic k_is_default(sch_kctx_t k, logic [QpW-1:0] qp);
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        if (k[comp][group] != k_default(comp, qp)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_k_row0 :
+  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 && out_tag.row == '0 |->
+      k_is_default(
+      out_k, out_qp
+  ))
+  else $error("%m: k of block row 0 is not the default of its QP");
+
+  // ===========================================================================
+  // Dependency rule
+  // ===========================================================================
+
+  // Last block of each slice column that came back on fb and that was
+  // written to the line and k stores
+  logic [SliceIdxW-1:0] back_slice   [MaxSlicesPerRow];
+  logic [BlockNumW-1:0] back_n       [MaxSlicesPerRow];
+  logic                 back_any     [MaxSlicesPerRow];
+  logic [SliceIdxW-1:0] written_slice[MaxSlicesPerRow];
+  logic [BlockNumW-1:0] written_n    [MaxSlicesPerRow];
+  logic                 written_any  [MaxSlicesPerRow];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int column = 0; column < MaxSlicesPerRow; column++) begin
+        back_any[column]    <= 1'b0;
+        written_any[column] <= 1'b0;
+      end
+    end else begin
+      if (fb_valid && 32'(fb_slice_col) < MaxSlicesPerRow) begin
+        back_any[fb_slice_col]   <= 1'b1;
+        back_slice[fb_slice_col] <= fb_slice;
+        back_n[fb_slice_col]     <= fb_n;
+      end
+      if (write_go && 32'(write_slice_col) < MaxSlicesPerRow) begin
+        written_any[write_slice_col]   <= 1'b1;
+        written_slice[write_slice_col] <= write_slice;
+        written_n[write_slice_col]     <= write_n;
+      end
+    end
+  end
+
+  // last block of the row above that the head's window and k read
+  function automatic int window_last(logic [BlockNumW-1:0] n, logic [BlockColW-1:0] col,
+                                     logic [BlockColW-1:0] width);
+    int right;
+    right = int'(col) + 2 < int'(width) ? int'(col) + 2 : int'(width) - 1;
+    return int'(n) - int'(col) - int'(width) + right;
+  endfunction
+
+  int head_last;
+  assign head_last = window_last(blk_tag.n, blk_tag.col, blk_tag.slice_blocks);
+
+  logic head_column_ok;
+  assign head_column_ok = 32'(blk_tag.slice_col) < MaxSlicesPerRow;
+
+  a_slice_col_range :
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> head_column_ok)
+  else $error("%m: slice column %0d out of range", blk_tag.slice_col);
+
+  a_read_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_go && blk_tag.row != '0 && head_column_ok |->
+      written_any[blk_tag.slice_col] && written_slice[blk_tag.slice_col] == blk_tag.slice &&
+      int'(written_n[blk_tag.slice_col]) >= head_last)
+  else
+    $error(
+        "%m: slice %0d block %0d reads the row above before block %0d is written",
+        blk_tag.slice,
+        blk_tag.n,
+        head_last
+    );
+
+  a_qp_after_feedback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_ready && blk_tag.n >= BlockNumW'(QpAhead) && head_column_ok |->
+      back_any[blk_tag.slice_col] && back_slice[blk_tag.slice_col] == blk_tag.slice &&
+      back_n[blk_tag.slice_col] >= blk_tag.n - BlockNumW'(QpAhead))
+  else
+    $error(
+        "%m: slice %0d block %0d leaves before block %0d is fed back",
+        blk_tag.slice,
+        blk_tag.n,
+        blk_tag.n - BlockNumW'(QpAhead)
+    );
+
+  a_window_at_leave :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_ready && blk_tag.row != '0 && head_column_ok |->
+      written_any[blk_tag.slice_col] && written_slice[blk_tag.slice_col] == blk_tag.slice &&
+      int'(written_n[blk_tag.slice_col]) >= head_last)
+  else
+    $error(
+        "%m: slice %0d block %0d leaves before its row above is written", blk_tag.slice, blk_tag.n
+    );
+
+  a_outstanding_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid |-> 32'(head_outstanding) < CountMax)
+  else $error("%m: blocks in flight of one slice column overflow the count");
+
+endmodule
