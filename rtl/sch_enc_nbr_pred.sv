@@ -18,47 +18,44 @@ module sch_enc_nbr_pred
     output logic [2:0]                     pred
 );
 
-  localparam int ErrorW = YW;
-
   // ===========================================================================
-  // Stage 1: errors of every predictor and column
+  // Stage 1: every predictor's guess for every column
   // ===========================================================================
 
-  logic [NumPredictors-1:0][BlockW-1:0][ErrorW-1:0] error;
-  logic                                             error_valid;
+  // The RAM outputs arrive late in the clock, so only the predictors run
+  // behind them and the differences wait for the next stage.
+  logic [NumPredictors-1:0][BlockW-1:0][YW-1:0] guess;
+  logic [       BlockW-1:0][    YW-1:0]         lower;
+  logic                                         guess_valid;
 
   always_ff @(posedge clk) begin
     if (load) begin
-      for (int index = 0; index < NumPredictors; index++) begin
-        for (int column = 0; column < BlockW; column++) begin
-          sch_smp_t upper;
-          sch_smp_t left;
-          sch_smp_t upper_left;
-          sch_smp_t lower;
-          sch_smp_t guess;
-          sch_smp_t difference;
-          upper = SmpW'(above_y[0][column]);
-          lower = SmpW'(above_y[1][column]);
-          if (column > 0) begin
-            left       = SmpW'(above_y[1][column-1]);
-            upper_left = SmpW'(above_y[0][column-1]);
-          end else if (left_out) begin
-            left       = upper;
-            upper_left = upper;
-          end else begin
-            left       = SmpW'(left_y[1]);
-            upper_left = SmpW'(left_y[0]);
-          end
-          guess      = dpcm_predict(3'(index + 1), left, upper, upper_left, 0, depth10);
-          difference = guess - lower;
-          error[index][column] <= ErrorW'(difference < 0 ? -difference : difference);
+      for (int column = 0; column < BlockW; column++) begin
+        sch_smp_t upper;
+        sch_smp_t left;
+        sch_smp_t upper_left;
+        upper = SmpW'(above_y[0][column]);
+        if (column > 0) begin
+          left       = SmpW'(above_y[1][column-1]);
+          upper_left = SmpW'(above_y[0][column-1]);
+        end else if (left_out) begin
+          left       = upper;
+          upper_left = upper;
+        end else begin
+          left       = SmpW'(left_y[1]);
+          upper_left = SmpW'(left_y[0]);
         end
+        for (int index = 0; index < NumPredictors; index++) begin
+          guess[index][column] <=
+              YW'(dpcm_predict(3'(index + 1), left, upper, upper_left, 0, depth10));
+        end
+        lower[column] <= above_y[1][column];
       end
     end
   end
 
   // ===========================================================================
-  // Stage 2: sums over the block's eight columns
+  // Stage 2: error sums over the block's eight columns
   // ===========================================================================
 
   logic [NumPredictors-1:0][ChooseErrW-1:0] sum;
@@ -69,7 +66,8 @@ module sch_enc_nbr_pred
       logic [ChooseErrW-1:0] total;
       total = '0;
       for (int column = 0; column < BlockW; column++) begin
-        total = total + ChooseErrW'(error[index][column]);
+        total = total + ChooseErrW'(guess[index][column] > lower[column] ?
+            guess[index][column] - lower[column] : lower[column] - guess[index][column]);
       end
       sum[index] <= total;
     end
@@ -81,11 +79,11 @@ module sch_enc_nbr_pred
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      error_valid <= 1'b0;
+      guess_valid <= 1'b0;
       sum_valid   <= 1'b0;
     end else begin
-      error_valid <= error_valid || load;
-      sum_valid   <= error_valid;
+      guess_valid <= guess_valid || load;
+      sum_valid   <= guess_valid;
     end
   end
 
