@@ -24,6 +24,7 @@ bind sch_enc_nbr sch_enc_nbr_chk #(
     .write_slice_col (write_item.slice_col),
     .write_n         (write_item.n),
     .head_outstanding(head_outstanding),
+    .fb_outstanding  (outstanding[fb.tag.slice_col]),
     .valid           (pending),
     .ready           ({mp.ready, SCH_HAS_BP ? bp.ready : 1'b0, dpcm.ready, xform.ready}),
     .out_tag         (out_tag),

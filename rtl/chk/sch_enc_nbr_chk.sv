@@ -27,6 +27,7 @@ module sch_enc_nbr_chk
     input logic      [SliceColW-1:0]                 write_slice_col,
     input logic      [BlockNumW-1:0]                 write_n,
     input logic      [          5:0]                 head_outstanding,
+    input logic      [          5:0]                 fb_outstanding,
     input logic      [          3:0]                 valid,
     input logic      [          3:0]                 ready,
     input sch_tag_t                                  out_tag,
@@ -231,6 +232,19 @@ module sch_enc_nbr_chk
     $error(
         "%m: slice %0d block %0d leaves before its row above is written", blk_tag.slice, blk_tag.n
     );
+
+  // The count of blocks in flight relies on each slice column coming back
+  // in coding order.
+  a_feedback_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid && 32'(fb_slice_col) < MaxSlicesPerRow && fb_n != '0 |->
+      back_any[fb_slice_col] && back_slice[fb_slice_col] == fb_slice &&
+      back_n[fb_slice_col] + 1'b1 == fb_n)
+  else $error("%m: slice %0d block %0d fed back out of order", fb_slice, fb_n);
+
+  a_feedback_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_outstanding != '0)
+  else $error("%m: slice column %0d fed back a block it never sent", fb_slice_col);
 
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n)

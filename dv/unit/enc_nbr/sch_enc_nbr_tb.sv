@@ -10,7 +10,7 @@ module sch_enc_nbr_tb
     parameter bit SCH_HAS_BP    = 1'b1,
     parameter int BLOCKS        = 20000,
     parameter bit RESETS        = 1'b1,
-    parameter bit FULL_RATE     = 1'b0
+    parameter int FULL_RATE     = 0
 );
 
   localparam int Consumers = 4;
@@ -358,7 +358,7 @@ module sch_enc_nbr_tb
     depth10      = SCH_HAS_10BIT && chance(50);
     spr          = MaxSlicesPerRow;
     slice_blocks = 8;
-    last_blocks  = 8;
+    last_blocks  = FULL_RATE == 2 ? 1 : 8;
     pairs        = 3;
     slice_rows   = 2;
     col_first    = 0;
