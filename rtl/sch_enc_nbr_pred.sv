@@ -64,10 +64,12 @@ module sch_enc_nbr_pred
   always_ff @(posedge clk) begin
     for (int index = 0; index < NumPredictors; index++) begin
       logic [ChooseErrW-1:0] total;
+      logic [        YW-1:0] difference;
       total = '0;
       for (int column = 0; column < BlockW; column++) begin
-        total = total + ChooseErrW'(guess[index][column] > lower[column] ?
-            guess[index][column] - lower[column] : lower[column] - guess[index][column]);
+        difference = guess[index][column] > lower[column] ?
+            guess[index][column] - lower[column] : lower[column] - guess[index][column];
+        total = total + ChooseErrW'(difference);
       end
       sum[index] <= total;
     end
