@@ -1,5 +1,6 @@
 rtl/sch_pkg.sv
 rtl/sch_pred_pkg.sv
+rtl/sch_xform_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_fifo.sv
 rtl/sch_axis_if.sv
