@@ -1,0 +1,20 @@
+// =============================================================================
+// sch_ev_xform_bind.sv : checker binding of the transform evaluator
+// =============================================================================
+
+bind sch_ev_xform sch_ev_xform_chk u_sch_ev_xform_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .depth10        (depth10),
+    .nbr_valid      (nbr.valid),
+    .nbr_ready      (nbr.ready),
+    .cand_valid     (cand.valid),
+    .cand_ready     (cand.ready),
+    .cand_tag       (cand.tag),
+    .cand_qp        (cand.qp),
+    .cand_offered   (cand.offered),
+    .cand_distortion(cand.distortion),
+    .cand_cost      (cand.cost),
+    .cand_code      (cand.code),
+    .cand_recon     (cand.recon)
+);

@@ -1,0 +1,571 @@
+// =============================================================================
+// sch_ev_xform.sv : transform candidate of one block
+// =============================================================================
+
+module sch_ev_xform
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+  import sch_xform_pkg::*;
+#(
+    parameter bit SCH_HAS_10BIT = 1'b1
+) (
+    input logic           clk,
+    input logic           rst_n,
+          sch_nbr_if.dst  nbr,
+          sch_cfg_if.dst  cfg,
+          sch_cand_if.src cand
+);
+
+  // ===========================================================================
+  // Constants and types
+  // ===========================================================================
+
+  localparam int Comps = 3;
+  localparam int Groups = 4;
+  localparam int Halves = 2;
+  localparam int Lines = 2;
+  localparam int PhaseW = 2;
+  localparam int Slots = 4;
+  localparam int SlotW = $clog2(Slots);
+  localparam int CompW = 2;
+  localparam int HeaderBits = 2;
+  localparam int UpperLine = 1;
+
+  localparam int CodeLenW = 5;
+  localparam int CompLenW = GroupLenW + 2;
+  localparam int ErrW = SmpW;
+  localparam int SquareW = 2 * (ErrW - 1);
+  localparam int QuarterW = SquareW + 2;
+  localparam int CompDistW = QuarterW + 2;
+  localparam int WeightedW = CompDistW + 4;
+
+  typedef struct packed {
+    logic [CompW-1:0]  comp;
+    logic [SlotW-1:0]  slot;
+    logic              depth10;
+    logic [ShiftW-1:0] shift;
+  } ctl_t;
+
+  typedef struct packed {
+    sch_tag_t       tag;
+    logic [QpW-1:0] qp;
+    sch_kctx_t      k;
+  } info_t;
+
+  typedef sch_smp_t [BlockPixels-1:0] comp_smp_t;
+  typedef sch_val_t [BlockPixels-1:0] comp_val_t;
+  typedef logic [Groups-1:0][GroupLenW-1:0] group_len_t;
+
+  // ===========================================================================
+  // Flow control
+  // ===========================================================================
+
+  // The stages advance together and stop only while a finished candidate
+  // waits, so a component never overtakes another.
+  logic flow;
+  logic depth10;
+
+  assign flow    = !cand.valid || cand.ready;
+  assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  // A block stays four clocks, issuing Y, Co and Cg in turn and resting in
+  // the fourth.
+  logic                  in_valid;
+  logic     [PhaseW-1:0] in_phase;
+  logic                  in_ready;
+  logic                  in_take;
+  logic     [ SlotW-1:0] in_slot;
+  logic     [ SlotW-1:0] next_slot;
+  logic                  in_depth10;
+  logic                  in_above_valid;
+  logic     [   QpW-1:0] in_qp;
+  sch_blk_t              in_pix;
+  sch_ycc_t [BlockW-1:0] in_upper;
+  info_t                 info           [Slots];
+
+  assign in_ready  = flow && (!in_valid || in_phase == PhaseW'(Comps));
+  assign in_take   = in_ready && nbr.valid;
+  assign nbr.ready = rst_n && in_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid  <= 1'b0;
+      in_phase  <= '0;
+      next_slot <= '0;
+    end else if (in_ready) begin
+      in_valid <= nbr.valid;
+      in_phase <= '0;
+      if (nbr.valid) begin
+        next_slot <= next_slot + 1'b1;
+      end
+    end else if (flow) begin
+      in_phase <= in_phase + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_take) begin
+      in_slot         <= next_slot;
+      in_depth10      <= depth10;
+      in_above_valid  <= nbr.above_valid;
+      in_qp           <= nbr.qp;
+      in_pix          <= nbr.pix;
+      in_upper        <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
+      info[next_slot] <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: prediction and residuals
+  // ===========================================================================
+
+  logic                        s1_valid;
+  ctl_t                        s1_ctl;
+  comp_smp_t                   s1_src;
+  sch_smp_t  [     Halves-1:0] s1_pred;
+  xf_res_t   [BlockPixels-1:0] s1_res;
+
+  ctl_t                        ctl_now;
+  comp_smp_t                   src_now;
+  sch_smp_t  [     Halves-1:0] pred_now;
+  xf_res_t   [BlockPixels-1:0] res_now;
+
+  always_comb begin
+    int comp;
+    comp            = int'(in_phase);
+    ctl_now.comp    = CompW'(in_phase);
+    ctl_now.slot    = in_slot;
+    ctl_now.depth10 = in_depth10;
+    ctl_now.shift   = shift_of(comp, in_qp);
+    for (int h = 0; h < Halves; h++) begin
+      sch_smp_t [3:0] upper;
+      for (int j = 0; j < 4; j++) begin
+        upper[j] = get_comp(in_upper[4*h+j], comp);
+      end
+      pred_now[h] = xf_half_pred(upper, in_above_valid, comp, in_depth10);
+    end
+    for (int i = 0; i < BlockPixels; i++) begin
+      src_now[i] = get_comp(in_pix[i], comp);
+      res_now[i] = src_now[i] - pred_now[(i%BlockW)/4];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (flow) begin
+      s1_valid <= in_valid && in_phase != PhaseW'(Comps);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && in_valid) begin
+      s1_ctl  <= ctl_now;
+      s1_src  <= src_now;
+      s1_pred <= pred_now;
+      s1_res  <= res_now;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: core transform and Haar
+  // ===========================================================================
+
+  logic                        s2_valid;
+  ctl_t                        s2_ctl;
+  comp_smp_t                   s2_src;
+  sch_smp_t  [     Halves-1:0] s2_pred;
+  xf_coef_t  [BlockPixels-1:0] s2_coef;
+  xf_coef_t  [BlockPixels-1:0] coef_now;
+
+  always_comb begin
+    xf_core4_t core[Lines][Halves];
+    for (int line = 0; line < Lines; line++) begin
+      for (int h = 0; h < Halves; h++) begin
+        core[line][h] = xf_core_fwd(s1_res[BlockW*line+4*h+:4]);
+      end
+    end
+    for (int freq = 0; freq < Groups; freq++) begin
+      for (int h = 0; h < Halves; h++) begin
+        coef_now[xf_index(freq, 0, h)] = xf_haar_sum(core[0][h][freq], core[1][h][freq]);
+        coef_now[xf_index(freq, 1, h)] = xf_haar_diff(core[0][h][freq], core[1][h][freq]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else if (flow) begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s1_valid) begin
+      s2_ctl  <= s1_ctl;
+      s2_src  <= s1_src;
+      s2_pred <= s1_pred;
+      s2_coef <= coef_now;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: quantizer product
+  // ===========================================================================
+
+  logic                        s3_valid;
+  ctl_t                        s3_ctl;
+  comp_smp_t                   s3_src;
+  sch_smp_t  [     Halves-1:0] s3_pred;
+  xf_qprod_t [BlockPixels-1:0] s3_product;
+  logic      [BlockPixels-1:0] s3_negative;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else if (flow) begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s2_valid) begin
+      s3_ctl  <= s2_ctl;
+      s3_src  <= s2_src;
+      s3_pred <= s2_pred;
+      for (int i = 0; i < BlockPixels; i++) begin
+        s3_product[i]  <= xf_quant_mul(s2_coef[i], i / 4);
+        s3_negative[i] <= s2_coef[i] < 0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: quantizer rounding
+  // ===========================================================================
+
+  logic                         s4_valid;
+  ctl_t                         s4_ctl;
+  comp_smp_t                    s4_src;
+  sch_smp_t   [     Halves-1:0] s4_pred;
+  sch_level_t [BlockPixels-1:0] s4_level;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else if (flow) begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s3_valid) begin
+      s4_ctl  <= s3_ctl;
+      s4_src  <= s3_src;
+      s4_pred <= s3_pred;
+      for (int i = 0; i < BlockPixels; i++) begin
+        s4_level[i] <= xf_quant_round(s3_product[i], s3_negative[i], s3_ctl.shift);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 5: dequantizer product and code lengths
+  // ===========================================================================
+
+  logic                                      s5_valid;
+  ctl_t                                      s5_ctl;
+  comp_smp_t                                 s5_src;
+  sch_smp_t  [     Halves-1:0]               s5_pred;
+  xf_dq_t    [BlockPixels-1:0]               s5_dequant;
+  comp_val_t                                 s5_mapped;
+  logic      [     Groups-1:0][      KW-1:0] s5_k;
+  logic      [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
+
+  logic      [     Groups-1:0][      KW-1:0] k_now;
+  comp_val_t                                 mapped_now;
+
+  always_comb begin
+    k_now = info[s4_ctl.slot].k[s4_ctl.comp];
+    for (int i = 0; i < BlockPixels; i++) begin
+      mapped_now[i] = map_signed(s4_level[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else if (flow) begin
+      s5_valid <= s4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s4_valid) begin
+      s5_ctl    <= s4_ctl;
+      s5_src    <= s4_src;
+      s5_pred   <= s4_pred;
+      s5_mapped <= mapped_now;
+      s5_k      <= k_now;
+      for (int i = 0; i < BlockPixels; i++) begin
+        s5_dequant[i]  <= xf_dequant_mul(s4_level[i], i / 4, s4_ctl.shift);
+        s5_code_len[i] <= CodeLenW'(gr_length(mapped_now[i], k_now[i/4], s4_ctl.depth10));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 6: inverse transform and group lengths
+  // ===========================================================================
+
+  logic                                 s6_valid;
+  ctl_t                                 s6_ctl;
+  comp_smp_t                            s6_src;
+  sch_smp_t   [     Halves-1:0]         s6_pred;
+  xf_icore_t  [BlockPixels-1:0]         s6_inverse;
+  comp_val_t                            s6_mapped;
+  logic       [     Groups-1:0][KW-1:0] s6_k;
+  group_len_t                           s6_group_len;
+
+  xf_icore_t  [BlockPixels-1:0]         inverse_now;
+  group_len_t                           group_len_now;
+
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      for (int line = 0; line < Lines; line++) begin
+        xf_ihaar4_t lifted;
+        xf_icore4_t rows;
+        for (int freq = 0; freq < Groups; freq++) begin
+          lifted[freq] = xf_haar_inv(s5_dequant[xf_index(freq, 0, h)],
+                                     s5_dequant[xf_index(freq, 1, h)], line[0]);
+        end
+        rows = xf_core_inv(lifted);
+        for (int j = 0; j < 4; j++) begin
+          inverse_now[BlockW*line+4*h+j] = rows[j];
+        end
+      end
+    end
+    for (int g = 0; g < Groups; g++) begin
+      group_len_now[g] = GroupLenW'(s5_code_len[4*g]) + GroupLenW'(s5_code_len[4*g+1]) +
+          GroupLenW'(s5_code_len[4*g+2]) + GroupLenW'(s5_code_len[4*g+3]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s6_valid <= 1'b0;
+    end else if (flow) begin
+      s6_valid <= s5_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s5_valid) begin
+      s6_ctl       <= s5_ctl;
+      s6_src       <= s5_src;
+      s6_pred      <= s5_pred;
+      s6_inverse   <= inverse_now;
+      s6_mapped    <= s5_mapped;
+      s6_k         <= s5_k;
+      s6_group_len <= group_len_now;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 7: reconstruction and errors
+  // ===========================================================================
+
+  typedef logic signed [ErrW-1:0] err_t;
+
+  logic                                 s7_valid;
+  ctl_t                                 s7_ctl;
+  comp_smp_t                            s7_recon;
+  err_t       [BlockPixels-1:0]         s7_error;
+  comp_val_t                            s7_mapped;
+  logic       [     Groups-1:0][KW-1:0] s7_k;
+  group_len_t                           s7_group_len;
+  logic       [   CompLenW-1:0]         s7_comp_len;
+
+  comp_smp_t                            recon_now;
+
+  always_comb begin
+    for (int i = 0; i < BlockPixels; i++) begin
+      recon_now[i] =
+          xf_recon(s6_inverse[i], s6_pred[(i%BlockW)/4], int'(s6_ctl.comp), s6_ctl.depth10);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s7_valid <= 1'b0;
+    end else if (flow) begin
+      s7_valid <= s6_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s6_valid) begin
+      s7_ctl <= s6_ctl;
+      s7_recon <= recon_now;
+      s7_mapped <= s6_mapped;
+      s7_k <= s6_k;
+      s7_group_len <= s6_group_len;
+      s7_comp_len  <= CompLenW'(s6_group_len[0]) + CompLenW'(s6_group_len[1]) +
+          CompLenW'(s6_group_len[2]) + CompLenW'(s6_group_len[3]);
+      for (int i = 0; i < BlockPixels; i++) begin
+        s7_error[i] <= s6_src[i] - recon_now[i];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 8: squared errors
+  // ===========================================================================
+
+  logic                                      s8_valid;
+  ctl_t                                      s8_ctl;
+  comp_smp_t                                 s8_recon;
+  logic       [BlockPixels-1:0][SquareW-1:0] s8_square;
+  comp_val_t                                 s8_mapped;
+  logic       [     Groups-1:0][     KW-1:0] s8_k;
+  group_len_t                                s8_group_len;
+  logic       [   CompLenW-1:0]              s8_comp_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s8_valid <= 1'b0;
+    end else if (flow) begin
+      s8_valid <= s7_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s7_valid) begin
+      s8_ctl       <= s7_ctl;
+      s8_recon     <= s7_recon;
+      s8_mapped    <= s7_mapped;
+      s8_k         <= s7_k;
+      s8_group_len <= s7_group_len;
+      s8_comp_len  <= s7_comp_len;
+      for (int i = 0; i < BlockPixels; i++) begin
+        logic [ErrW-2:0] magnitude;
+        magnitude = s7_error[i] < 0 ? (ErrW - 1)'(-s7_error[i]) : (ErrW - 1)'(s7_error[i]);
+        s8_square[i] <= SquareW'(magnitude) * SquareW'(magnitude);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 9: distortion tree, first level
+  // ===========================================================================
+
+  logic                                    s9_valid;
+  // Depth and shift are spent by stage 7.
+  /* verilator lint_off UNUSEDSIGNAL */
+  ctl_t                                    s9_ctl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  comp_smp_t                               s9_recon;
+  logic       [         3:0][QuarterW-1:0] s9_quarter;
+  comp_val_t                               s9_mapped;
+  logic       [  Groups-1:0][      KW-1:0] s9_k;
+  group_len_t                              s9_group_len;
+  logic       [CompLenW-1:0]               s9_comp_len;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s9_valid <= 1'b0;
+    end else if (flow) begin
+      s9_valid <= s8_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s8_valid) begin
+      s9_ctl       <= s8_ctl;
+      s9_recon     <= s8_recon;
+      s9_mapped    <= s8_mapped;
+      s9_k         <= s8_k;
+      s9_group_len <= s8_group_len;
+      s9_comp_len  <= s8_comp_len;
+      for (int q = 0; q < 4; q++) begin
+        s9_quarter[q] <= QuarterW'(s8_square[4*q]) + QuarterW'(s8_square[4*q+1]) +
+            QuarterW'(s8_square[4*q+2]) + QuarterW'(s8_square[4*q+3]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Candidate register
+  // ===========================================================================
+
+  // Components land one a clock. Distortion and cost accumulate from Y, and
+  // the candidate turns valid with Cg.
+  logic      [CompDistW-1:0] comp_dist;
+  logic      [WeightedW-1:0] weighted;
+  logic                      last_comp;
+
+  sch_tag_t                  out_tag;
+  logic      [      QpW-1:0] out_qp;
+  logic      [    DistW-1:0] out_dist;
+  logic      [    CostW-1:0] out_cost;
+  sch_code_t                 out_code;
+  sch_blk_t                  out_recon;
+
+  always_comb begin
+    comp_dist = CompDistW'(s9_quarter[0]) + CompDistW'(s9_quarter[1]) +
+        CompDistW'(s9_quarter[2]) + CompDistW'(s9_quarter[3]);
+    case (s9_ctl.comp)
+      CompW'(0): weighted = (WeightedW'(comp_dist) << 3) + (WeightedW'(comp_dist) << 2);
+      CompW'(1): weighted = WeightedW'(comp_dist) << 1;
+      default:   weighted = (WeightedW'(comp_dist) << 1) + WeightedW'(comp_dist);
+    endcase
+    last_comp = s9_ctl.comp == CompW'(Comps - 1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand.valid <= 1'b0;
+    end else if (flow) begin
+      cand.valid <= s9_valid && last_comp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flow && s9_valid) begin
+      if (s9_ctl.comp == '0) begin
+        out_dist         <= DistW'(weighted);
+        out_cost         <= CostW'(HeaderBits) + CostW'(s9_comp_len);
+        out_code         <= '0;
+        out_code.mode    <= ModeXform;
+        out_code.hdr_len <= HdrLenW'(HeaderBits);
+      end else begin
+        out_dist <= out_dist + DistW'(weighted);
+        out_cost <= out_cost + CostW'(s9_comp_len);
+      end
+      out_code.comp[s9_ctl.comp].val <= s9_mapped;
+      out_code.comp[s9_ctl.comp].k   <= s9_k;
+      out_code.comp[s9_ctl.comp].len <= s9_group_len;
+      for (int i = 0; i < BlockPixels; i++) begin
+        out_recon[i] <= set_comp(out_recon[i], int'(s9_ctl.comp), s9_recon[i]);
+      end
+      if (last_comp) begin
+        out_tag <= info[s9_ctl.slot].tag;
+        out_qp  <= info[s9_ctl.slot].qp;
+      end
+    end
+  end
+
+  assign cand.tag        = out_tag;
+  assign cand.qp         = out_qp;
+  assign cand.offered    = 1'b1;
+  assign cand.distortion = out_dist;
+  assign cand.cost       = out_cost;
+  assign cand.code       = out_code;
+  assign cand.recon      = out_recon;
+
+endmodule
