@@ -12,14 +12,14 @@ package sch_xform_pkg;
   // ---------------------------------------------------------------------------
   // Residuals of in-range samples lie within +-2046. The widths below hold any
   // residual of SmpW bits, and the widest value, the inverse core transform
-  // of four dequantized levels, stays within 44 bits.
+  // of four dequantized levels, stays within 43 bits.
   localparam int MaxShift = 10;
   localparam int MfW = 15;
   localparam int CoreW = SmpW + 3;
   localparam int CoefW = CoreW + 1;
   localparam int QProdW = CoefW - 1 + MfW;
   localparam int QSumW = QProdW + 1;
-  localparam int DqW = LevelW + MfW + MaxShift + 1;
+  localparam int DqW = LevelW + MfW + MaxShift;
   localparam int InvHaarW = DqW + 1;
   localparam int InvCoreW = InvHaarW + 3;
   localparam int RoundShift = 16;
