@@ -291,7 +291,12 @@ module sch_ev_xform
   comp_val_t                                 mapped_now;
 
   always_comb begin
-    k_now = info[s4_ctl.slot].k[s4_ctl.comp];
+    k_now = info[s4_ctl.slot].k[0];
+    for (int comp = 1; comp < Comps; comp++) begin
+      if (s4_ctl.comp == CompW'(comp)) begin
+        k_now = info[s4_ctl.slot].k[comp];
+      end
+    end
     for (int i = 0; i < BlockPixels; i++) begin
       mapped_now[i] = map_signed(s4_level[i]);
     end
