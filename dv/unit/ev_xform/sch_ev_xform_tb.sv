@@ -76,12 +76,14 @@ module sch_ev_xform_tb
     sch_blk_t         recon;
     int unsigned      taken_cycle;
     bit               escape;
+    bit               below;
     bit               clamped;
   } cand_t;
 
   typedef sch_ycc_t [1:0][NbrWinCols-1:0] window_t;
 
   int unsigned escapes = 0;
+  int unsigned below_escape = 0;
   int unsigned clamps = 0;
 
   function automatic int sample_of(sch_ycc_t px, int comp);
@@ -130,6 +132,7 @@ module sch_ev_xform_tb
     c.code.mode    = ModeXform;
     c.code.hdr_len = HdrLenW'(2);
     c.escape       = 1'b0;
+    c.below        = 1'b0;
     c.clamped      = 1'b0;
     c.recon        = '0;
     distortion     = 0;
@@ -223,6 +226,7 @@ module sch_ev_xform_tb
         for (int j = 0; j < 4; j++) begin
           length += rice_length(m[4*g+j], int'(k[comp][g]), depth);
           if ((m[4*g+j] >> int'(k[comp][g])) >= QCap) c.escape = 1'b1;
+          if ((m[4*g+j] >> int'(k[comp][g])) == QCap - 1) c.below = 1'b1;
         end
         c.code.comp[comp].len[g] = GroupLenW'(length);
         c.code.comp[comp].k[g]   = k[comp][g];
@@ -429,6 +433,7 @@ module sch_ev_xform_tb
       exp = expect_xform(nbr.pix, nbr.above, nbr.above_valid, int'(nbr.qp), nbr.k, depth, nbr.tag);
       exp.taken_cycle = cycle;
       if (exp.escape) escapes++;
+      if (exp.below) below_escape++;
       if (exp.clamped) clamps++;
       if (nbr.above_valid) later_blocks++;
       else row0_blocks++;
@@ -690,14 +695,16 @@ module sch_ev_xform_tb
         if (!qp_seen[d][qp]) qp_missing++;
       end
     end
-    if (stalls == 0 || resets == 0 || first_offers == 0 || escapes == 0 || clamps == 0 ||
+    if (stalls == 0 || resets == 0 || first_offers == 0 || escapes == 0 || below_escape == 0 ||
+        clamps == 0 ||
         row0_blocks == 0 || later_blocks == 0 || qp_missing != 0) begin
       fail($sformatf(
-           "stimulus too weak: %0d stalls, %0d resets, %0d first, %0d escapes, %0d clamps, %0d/%0d rows, %0d QPs missing",
+           "stimulus too weak: %0d stalls, %0d resets, %0d first, %0d escapes, %0d one below, %0d clamps, %0d/%0d rows, %0d QPs missing",
            stalls,
            resets,
            first_offers,
            escapes,
+           below_escape,
            clamps,
            row0_blocks,
            later_blocks,
@@ -706,8 +713,8 @@ module sch_ev_xform_tb
     end
     if (errors == 0 && given + dropped == accepted) begin
       $display(
-          "PASS sch_ev_xform_tb: %0d blocks, %0d with escapes, %0d clamped, %0d resets, latency %0d",
-          accepted, escapes, clamps, resets, largest_latency);
+          "PASS sch_ev_xform_tb: %0d blocks, %0d with escapes, %0d one below, %0d clamped, %0d resets, latency %0d",
+          accepted, escapes, below_escape, clamps, resets, largest_latency);
     end else begin
       $display("FAIL sch_ev_xform_tb: %0d errors, %0d blocks taken, %0d candidates, %0d dropped",
                errors, accepted, given, dropped);
