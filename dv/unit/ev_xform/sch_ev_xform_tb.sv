@@ -5,9 +5,12 @@
 module sch_ev_xform_tb
   import sch_pkg::*;
   import sch_pred_pkg::*;
+  import sch_xform_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int BLOCKS        = 6000
+    parameter int BLOCKS        = 6000,
+    parameter bit MODEL         = 1'b0,
+    parameter int RATE_FRAMES   = 3
 );
 
   localparam int PhaseBlocks = 250;
@@ -242,10 +245,152 @@ module sch_ev_xform_tb
   endfunction
 
   // ===========================================================================
+  // Model-encoded blocks
+  // ===========================================================================
+
+  import "DPI-C" function int xf_model_encode(
+    input int depth,
+    input int bpp,
+    input int frame_w,
+    input int frame_h,
+    input int slice_w,
+    input int slice_h,
+    input int qp,
+    input int pattern,
+    input int seed
+  );
+
+  import "DPI-C" function void xf_model_block(
+    input int index,
+    output int has_above,
+    output int qp,
+    output int source[48],
+    output int above[240],
+    output int in_slice[40],
+    output int k[12],
+    output int offered,
+    output int levels[48],
+    output int group_bits[12],
+    output int bits,
+    output longint distortion_value,
+    output int recon[48]
+  );
+
+  int unsigned model_count = 0;
+  int unsigned model_index = 0;
+  int unsigned model_blocks = 0;
+  int unsigned model_frames = 0;
+  cand_t       model_held;
+
+  // Reconstruction of the model's levels by the package's inverse functions,
+  // as the decoder forms it
+  function automatic sch_blk_t package_recon(sch_code_t code, window_t above, logic above_valid,
+                                             int qp, int depth);
+    sch_blk_t recon;
+    recon = '0;
+    for (int comp = 0; comp < 3; comp++) begin
+      logic [ShiftW-1:0] s;
+      s = shift_of(comp, QpW'(qp));
+      for (int h = 0; h < 2; h++) begin
+        sch_smp_t [3:0] upper;
+        sch_smp_t       pred;
+        xf_dq_t         dq    [4][2];
+        for (int j = 0; j < 4; j++) begin
+          upper[j] = get_comp(above[1][NbrWinLeft+4*h+j], comp);
+        end
+        pred = xf_half_pred(upper, above_valid, comp, depth == 10);
+        for (int freq = 0; freq < 4; freq++) begin
+          for (int d = 0; d < 2; d++) begin
+            dq[freq][d] =
+                xf_dequant_mul(unmap_signed(code.comp[comp].val[xf_index(freq, d, h)]), freq, s);
+          end
+        end
+        for (int line = 0; line < 2; line++) begin
+          xf_ihaar4_t lifted;
+          xf_icore4_t rows;
+          for (int freq = 0; freq < 4; freq++) begin
+            lifted[freq] = xf_haar_inv(dq[freq][0], dq[freq][1], 1'(line));
+          end
+          rows = xf_core_inv(lifted);
+          for (int j = 0; j < 4; j++) begin
+            recon[8*line+4*h+j] =
+                set_comp(recon[8*line+4*h+j], comp, xf_recon(rows[j], pred, comp, depth == 10));
+          end
+        end
+      end
+    end
+    return recon;
+  endfunction
+
+  // Fetches the next traced block onto the port, with random samples in the
+  // window columns outside the slice. Returns 0 once the frame is done.
+  function automatic bit model_block();
+    int     has_above;
+    int     qp;
+    int     source           [ 48];
+    int     above            [240];
+    int     in_slice         [ 40];
+    int     k                [ 12];
+    int     offered;
+    int     levels           [ 48];
+    int     group_bits       [ 12];
+    int     bits;
+    longint distortion_value;
+    int     recon            [ 48];
+    if (model_index >= model_count) return 1'b0;
+    xf_model_block(model_index, has_above, qp, source, above, in_slice, k, offered, levels,
+                   group_bits, bits, distortion_value, recon);
+    model_index++;
+    nbr.above_valid = has_above != 0;
+    nbr.qp          = QpW'(qp);
+    nbr.tag         = random_tag();
+    nbr.two         = 1'($urandom());
+    nbr.pred        = 3'($urandom());
+    for (int i = 0; i < BlockPixels; i++) begin
+      nbr.pix[i] = make_ycc(source[i], source[16+i], source[32+i]);
+    end
+    for (int line = 0; line < 2; line++) begin
+      for (int col = 0; col < NbrWinCols; col++) begin
+        nbr.above[line][col] = (in_slice[col] != 0) ? make_ycc(
+            above[(3*line)*NbrWinCols+col],
+            above[(3*line+1)*NbrWinCols+col],
+            above[(3*line+2)*NbrWinCols+col]
+        ) : random_range();
+      end
+    end
+    model_held.tag          = nbr.tag;
+    model_held.qp           = nbr.qp;
+    model_held.code         = '0;
+    model_held.code.mode    = ModeXform;
+    model_held.code.hdr_len = HdrLenW'(2);
+    model_held.cost         = CostW'(bits);
+    model_held.distortion   = DistW'(distortion_value);
+    model_held.escape       = 1'b0;
+    model_held.below        = 1'b0;
+    model_held.clamped      = 1'b0;
+    model_held.recon        = '0;
+    if (offered == 0) model_held.cost = '1;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        nbr.k[comp][g]                    = KW'(k[4*comp+g]);
+        model_held.code.comp[comp].k[g]   = KW'(k[4*comp+g]);
+        model_held.code.comp[comp].len[g] = GroupLenW'(group_bits[4*comp+g]);
+      end
+      for (int i = 0; i < BlockPixels; i++) begin
+        model_held.code.comp[comp].val[i] = ValW'(levels[16*comp+i]);
+        model_held.recon[i] = with_comp(model_held.recon[i], comp, recon[16*comp+i]);
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
   // Stimulus values
   // ===========================================================================
 
   int depth;
+  int depths[2];
+  int depth_count;
 
   function automatic int draw(int low, int high);
     return low + int'($urandom() % (high - low + 1));
@@ -303,7 +448,7 @@ module sch_ev_xform_tb
   int unsigned kind_count[Kinds];
 
   // The line pair above is filled whole, so a misplaced window column shows.
-  task automatic random_context(output sch_blk_t pix, output window_t above);
+  function automatic void random_context(output sch_blk_t pix, output window_t above);
     int       kind;
     bit       high;
     sch_ycc_t base;
@@ -333,7 +478,7 @@ module sch_ev_xform_tb
         default: pix[i] = ($urandom() % 2 == 1) ? corner(1'b1) : corner(1'b0);
       endcase
     end
-  endtask
+  endfunction
 
   function automatic sch_tag_t random_tag();
     logic [$bits(sch_tag_t)-1:0] bits;
@@ -412,6 +557,31 @@ module sch_ev_xform_tb
     end
   endtask
 
+  // The testbench's own reference and the package's inverse functions must
+  // both agree with the model on every traced block.
+  task automatic check_model(input cand_t reference, input window_t above, input logic above_valid,
+                             input int qp);
+    sch_blk_t rebuilt;
+    if (model_held.cost == '1) begin
+      fail("the model offers no transform candidate");
+      return;
+    end
+    if (reference.code !== model_held.code || reference.recon !== model_held.recon ||
+        reference.cost !== model_held.cost || reference.distortion !== model_held.distortion) begin
+      fail($sformatf(
+           "testbench reference and model disagree: cost %0d/%0d, distortion %0d/%0d",
+           reference.cost,
+           model_held.cost,
+           reference.distortion,
+           model_held.distortion
+           ));
+    end
+    rebuilt = package_recon(model_held.code, above, above_valid, qp, depth);
+    if (rebuilt !== model_held.recon) begin
+      fail($sformatf("package inverse gives %h, model %h", rebuilt, model_held.recon));
+    end
+  endtask
+
   // Runs just after a rising edge on the values the edge sampled.
   task automatic sample ();
     if (!rst_n) begin
@@ -431,6 +601,14 @@ module sch_ev_xform_tb
     if (nbr.valid && nbr.ready) begin
       cand_t exp;
       exp = expect_xform(nbr.pix, nbr.above, nbr.above_valid, int'(nbr.qp), nbr.k, depth, nbr.tag);
+      if (MODEL) begin
+        check_model(exp, nbr.above, nbr.above_valid, int'(nbr.qp));
+        exp.code       = model_held.code;
+        exp.recon      = model_held.recon;
+        exp.cost       = model_held.cost;
+        exp.distortion = model_held.distortion;
+        model_blocks++;
+      end
       exp.taken_cycle = cycle;
       if (exp.escape) escapes++;
       if (exp.below) below_escape++;
@@ -499,10 +677,12 @@ module sch_ev_xform_tb
     qp_sweep = $urandom() % 2 == 1;
   endtask
 
-  task automatic new_block();
+  // Returns 0 when no block is left to send.
+  function automatic bit new_block();
     sch_blk_t pix;
     window_t  above;
     int       qp_top;
+    if (MODEL) return model_block();
     random_context(pix, above);
     qp_top          = 2 * depth - 1;
     nbr.pix         = pix;
@@ -523,7 +703,8 @@ module sch_ev_xform_tb
             KW'($urandom() % (depth + 4));
       end
     end
-  endtask
+    return 1'b1;
+  endfunction
 
   // Runs on the falling edge. A block is held while valid waits for ready.
   task automatic drive(input logic taken, input logic sending);
@@ -535,9 +716,8 @@ module sch_ev_xform_tb
       if (reset_left == 0) begin
         // offer a block in the first cycle out of reset
         rst_n       = 1'b1;
-        nbr.valid   = 1'b1;
+        nbr.valid   = new_block();
         first_cycle = 1'b1;
-        new_block();
       end
     end else if (resets_enabled && $urandom() % ResetOdds == 0) begin
       reset_left = 1 + $urandom() % 3;
@@ -546,7 +726,7 @@ module sch_ev_xform_tb
     end else if (!nbr.valid || taken) begin
       nbr.valid = sending && chance(valid_percent);
       if (nbr.valid) begin
-        new_block();
+        nbr.valid = new_block();
       end
     end
     cand.ready = chance(ready_percent);
@@ -633,8 +813,49 @@ module sch_ev_xform_tb
   endtask
 
   int unsigned seed;
-  int          depths       [2];
-  int          depth_count;
+
+  // Frames of 64x8 slices, at each depth a few under rate control and one at
+  // every fixed QP. The first of each depth also measures the throughput.
+  task automatic run_model();
+    int count;
+    int bpp;
+    int frame_w;
+    for (int d = 0; d < depth_count; d++) begin
+      for (int q = -RATE_FRAMES; q < 2 * depths[d]; q++) begin
+        bpp = (depths[d] == 10) ? 10 : ((model_frames % 2 == 0) ? 8 : 6);
+        frame_w = (model_frames % 2 == 0) ? 128 : 160;
+        count = xf_model_encode(
+            depths[d],
+            bpp,
+            frame_w,
+            16,
+            64,
+            8,
+            (q < 0) ? -1 : q,
+            model_frames % 5,
+            seed + model_frames
+        );
+        if (count <= 0) begin
+          fail($sformatf("model encoded no blocks at depth %0d, QP %0d", depths[d], q));
+          continue;
+        end
+        model_frames++;
+        set_depth(depths[d]);
+        model_count = count;
+        model_index = 0;
+        if (q == -RATE_FRAMES) begin
+          throughput();
+        end else begin
+          new_phase();
+          while (model_index < model_count || nbr.valid) begin
+            step(1'b1);
+          end
+          drain();
+        end
+      end
+    end
+  endtask
+
   int unsigned random_start;
   int unsigned qp_missing;
 
@@ -668,25 +889,31 @@ module sch_ev_xform_tb
     set_depth(8);
     new_phase();
 
-    for (int d = 0; d < depth_count; d++) begin
-      set_depth(depths[d]);
-      above_percent = 50;
-      throughput();
-    end
-
-    random_start = accepted;
-    while (accepted < random_start + BLOCKS) begin
-      set_depth(depths[$urandom()%depth_count]);
-      new_phase();
-      for (int b = accepted; accepted < b + PhaseBlocks && accepted < random_start + BLOCKS;) begin
-        step(1'b1);
+    if (MODEL) begin
+      run_model();
+    end else begin
+      for (int d = 0; d < depth_count; d++) begin
+        set_depth(depths[d]);
+        above_percent = 50;
+        throughput();
       end
-      drain();
-    end
 
-    for (int k = 0; k < Kinds; k++) begin
-      if (kind_count[k] == 0) begin
-        fail($sformatf("no block of kind %0d", k));
+      random_start = accepted;
+      while (accepted < random_start + BLOCKS) begin
+        set_depth(depths[$urandom()%depth_count]);
+        new_phase();
+        for (
+            int b = accepted; accepted < b + PhaseBlocks && accepted < random_start + BLOCKS;
+        ) begin
+          step(1'b1);
+        end
+        drain();
+      end
+
+      for (int k = 0; k < Kinds; k++) begin
+        if (kind_count[k] == 0) begin
+          fail($sformatf("no block of kind %0d", k));
+        end
       end
     end
     qp_missing = 0;
@@ -711,10 +938,14 @@ module sch_ev_xform_tb
            qp_missing
            ));
     end
+    if (MODEL && model_blocks == 0) begin
+      fail("no model block was compared");
+    end
     if (errors == 0 && given + dropped == accepted) begin
       $display(
-          "PASS sch_ev_xform_tb: %0d blocks, %0d with escapes, %0d one below, %0d clamped, %0d resets, latency %0d",
-          accepted, escapes, below_escape, clamps, resets, largest_latency);
+          "PASS sch_ev_xform_tb: %0d blocks, %0d from %0d model frames, %0d with escapes, %0d one below, %0d clamped, %0d resets, latency %0d",
+          accepted, model_blocks, model_frames, escapes, below_escape, clamps, resets,
+          largest_latency);
     end else begin
       $display("FAIL sch_ev_xform_tb: %0d errors, %0d blocks taken, %0d candidates, %0d dropped",
                errors, accepted, given, dropped);
