@@ -482,11 +482,24 @@ applied in this order.
 2. A candidate is allowed only when ``U + R + R_f (NB - n - 1) + T <= B``,
    where ``U`` is the sum of the costs of blocks ``0`` to ``n - 1`` of the
    slice.
-3. The allowed candidate with the lowest ``J`` is chosen, ties going to the
+3. A transform, DPCM or block-prediction candidate is allowed only when
+   ``R <= 32 bpp``, twice the block budget (192, 256 and 320 bits).
+4. The allowed candidate with the lowest ``J`` is chosen, ties going to the
    order two-color, transform, DPCM, block prediction, midpoint.
 
-Midpoint, or flat and two-color for a qualifying block, is always allowed,
-so the budget is never exceeded.
+Rules 1 to 3 only remove candidates, so they can be evaluated in parallel
+and in any order. Midpoint, or flat and two-color for a qualifying block, is
+always allowed, so the budget is never exceeded.
+
+Rule 3 is the cost cap. The budget rule alone lets the early blocks of a
+slice spend far more than their share, and on full-scale noise DPCM and
+transform then cost several times the block budget. The cap keeps such a
+block in midpoint. With the reset register tables the reference model codes
+every block of a full-scale noise frame as midpoint at all three rates
+(``model-test``). Under a QP table that holds QP near ``QP_MAX`` the cap
+alone does not ensure this, because transform then costs less than the cap
+on noise. The rule binds the encoder only, and a decoder parses a block of
+any cost.
 
 6.3 Rate control
 ----------------
