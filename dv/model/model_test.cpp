@@ -647,6 +647,7 @@ class RefDecoder {
       if (!cand[m].offered) continue;
       if (qualifies && cand[m].dist != 0) continue;
       if (int64_t(used) + cand[m].bits + int64_t(rf) * (nb - b - 1) + tail_ > budget_) continue;
+      if (m >= 1 && m <= 3 && cand[m].bits > 32 * cfg_.bpp) continue;
       const int64_t cost = 16 * cand[m].dist + int64_t(cfg_.lambda[qp]) * cand[m].bits;
       if (chosen < 0 || cost < best_cost) {
         chosen = m;
@@ -778,8 +779,8 @@ int clamp_sample(double v, int depth) {
   return i < 0 ? 0 : (i > high ? high : i);
 }
 
-enum Kind { kSmooth, kPhoto, kGraphic, kNoise, kTwoColor, kMixed };
-const char* kKindName[] = {"smooth", "photo", "graphic", "noise", "two-color", "mixed"};
+enum Kind { kSmooth, kPhoto, kGraphic, kNoise, kTwoColor, kMixed, kGrain };
+const char* kKindName[] = {"smooth", "photo", "graphic", "noise", "two-color", "mixed", "grain"};
 
 Frame make_frame(int width, int height, int depth, Kind kind, unsigned seed) {
   Frame f;
@@ -852,6 +853,14 @@ Frame make_frame(int width, int height, int depth, Kind kind, unsigned seed) {
         case kNoise:
           pixel = pack_rgb(full(rng), full(rng), full(rng));
           break;
+        case kGrain: {
+          // Uniform noise over 2^(N-6) codes around the midpoint
+          const int base = 1 << (depth - 1);
+          const int span = (1 << (depth - 6)) - 1;
+          pixel = pack_rgb(base + (full(rng) & span), base + (full(rng) & span),
+                           base + (full(rng) & span));
+          break;
+        }
         default: {
           // Two colors per block
           const int block = (y / 2) * (width / 8) + x / 8;
@@ -1015,6 +1024,9 @@ Run check_frame(const SchConfig& cfg, const Frame& frame, const std::string& lab
       check.expect(used + block.bits + long(rf) * (nb - block.n - 1) + tail <=
                        long(cfg.slice_w) * cfg.slice_h * cfg.bpp,
                    text("slice %d block %d breaks the budget rule", slice, block.n));
+      check.expect(block.mode > SCH_MODE_BP || block.bits <= 32 * cfg.bpp,
+                   text("slice %d block %d: mode %d costs %d bits, above the cap", slice,
+                        block.n, block.mode, block.bits));
       used += block.bits;
     }
   }
@@ -1413,10 +1425,7 @@ void test_noise() {
     SchConfig cfg = make_config(rate, 960, 216, 480, 108);
     const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kNoise, 11);
     const Run run = check_frame(cfg, frame, text("noise frame at %d bpp", rate.bpp));
-    // The decision rules let early blocks of a slice spend the budget on
-    // DPCM or transform, and at high QP the reset lambda favours the cheap
-    // transform, so this expectation does not follow from the format.
-    Check check(text("noise blocks are midpoint or two-color at %d bpp", rate.bpp), true);
+    Check check(text("noise blocks are midpoint or two-color at %d bpp", rate.bpp));
     long other = 0;
     int example = -1;
     for (const BlockInfo& block : run.enc)
@@ -1547,7 +1556,7 @@ void test_slot_model() {
 void test_last_block_edge() {
   for (const Rate& rate : kRates) {
     SchConfig cfg = make_config(rate, 128, 16, 128, 16);
-    Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kNoise, 21);
+    Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kGrain, 21);
     const int high = (1 << rate.depth) - 1;
     for (int y = 14; y < 16; ++y)
       for (int x = 120; x < 128; ++x)
@@ -1914,7 +1923,7 @@ void test_mode_mask() {
 void test_no_bp_decoder() {
   SchConfig cfg = make_config(kRates[1], 256, 32, 128, 16);
   cfg.mode_mask = SCH_MASK_BP | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
-  const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, 8, kPhoto, 13);
+  const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, 8, kGraphic, 13);
   const Run run = check_frame(cfg, frame, "block prediction only");
   SchConfig plain = cfg;
   plain.has_bp = false;
@@ -2047,7 +2056,7 @@ void test_rate_control() {
       {"mixed frame, 8 bpp", kRates[1], 480, 216, 240, 108},
       {"mixed frame, 10 bpp", kRates[2], 480, 216, 240, 108},
       {"flat top reaching the lower clamp, 8 bpp", kRates[1], 480, 108, 480, 108},
-      {"noise at QP 0 reaching the upper clamp, 10 bpp", kRates[2], 480, 108, 480, 108},
+      {"grain at QP 0 reaching the upper clamp, 10 bpp", kRates[2], 480, 108, 480, 108},
   };
   for (const Scenario& scenario : scenarios) {
     const Rate rate = scenario.rate;
@@ -2061,7 +2070,7 @@ void test_rate_control() {
       for (size_t i = 0; i < frame.pixels.size(); ++i)
         frame.pixels[i] = i < frame.pixels.size() * 2 / 3 ? pack_rgb(40, 80, 120) : photo.pixels[i];
     } else if (&scenario == &scenarios[4]) {
-      frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kNoise, 15);
+      frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kGrain, 15);
       // QP 0 below the upper clamp and QP 5 only at it
       for (int i = 1; i < 16; ++i) cfg.th[i] = 32767;
       for (auto& qp : cfg.qp) qp = 0;

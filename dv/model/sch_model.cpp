@@ -44,6 +44,7 @@ struct Format {
   int ns;
   int slice_bytes;
   int block_budget;
+  int cost_cap;
 };
 
 bool rate_valid(int depth, int bpp) {
@@ -91,6 +92,7 @@ Format make_format(const SchConfig& cfg) {
   f.ns = f.budget / 48;
   f.slice_bytes = 16 * ((f.budget + 127) / 128);
   f.block_budget = 16 * cfg.bpp;
+  f.cost_cap = 2 * f.block_budget;
   return f;
 }
 
@@ -100,6 +102,11 @@ int clamp_int(int v, int low, int high) {
 
 int shift_of(int comp, int qp) {
   return comp == 0 ? qp / 2 : (qp + 1) / 2;
+}
+
+bool adaptive_mode(int mode) {
+  return mode == SCH_MODE_TRANSFORM || mode == SCH_MODE_DPCM ||
+         mode == SCH_MODE_BP;
 }
 
 int bit_length(uint32_t v) {
@@ -317,9 +324,7 @@ class Slice {
         plane_[c][size_t(y0 + (i >> 3)) * width_ + x0_ + (i & 7)] =
             block.rec[c][i];
 
-    const bool adaptive = block.mode == SCH_MODE_TRANSFORM ||
-                          block.mode == SCH_MODE_DPCM ||
-                          block.mode == SCH_MODE_BP;
+    const bool adaptive = adaptive_mode(block.mode);
     for (int c = 0; c < 3; ++c)
       for (int g = 0; g < 4; ++g) {
         int k = k_in_[c][g];
@@ -844,6 +849,7 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
       block.dist = distortion(src, block.rec);
       if (qualifies && block.dist != 0) continue;
       if (slice.used() + block.bits + reserve > fmt.budget) continue;
+      if (adaptive_mode(block.mode) && block.bits > fmt.cost_cap) continue;
       const int64_t cost = 16 * block.dist + lambda * block.bits;
       if (chosen < 0 || cost < best) {
         chosen = m;
@@ -1068,6 +1074,7 @@ int sch_rf(const SchConfig& cfg) {
 }
 
 int sch_tail(const SchConfig& cfg) { return make_format(cfg).tail; }
+int sch_cost_cap(const SchConfig& cfg) { return make_format(cfg).cost_cap; }
 
 int sch_min_slice_h(int slice_w, int depth, int bpp) {
   if (!rate_valid(depth, bpp) || slice_w < 8) return 0;
