@@ -349,6 +349,10 @@ class Slice {
   int k_in(int c, int g) const { return k_in_[c][g]; }
   int used() const { return used_; }
   int n() const { return n_; }
+  int fullness() const { return fullness_.back(); }
+  int k_stored(int c, int g) const {
+    return k_[size_t(x0_ / 8) * 12 + c * 4 + g];
+  }
 
   int at(int c, int y, int x) const {
     return plane_[c][size_t(y) * width_ + x];
@@ -773,13 +777,118 @@ void put_slot(uint8_t* out, int slot, uint64_t word) {
     out[6 * slot + byte] = uint8_t(word >> (8 * byte));
 }
 
+// -----------------------------------------------------------------------------
+// Block traces
+// -----------------------------------------------------------------------------
+
+const int kTieMode[5] = {SCH_MODE_FLAT, SCH_MODE_TRANSFORM, SCH_MODE_DPCM,
+                         SCH_MODE_BP, SCH_MODE_MIDPOINT};
+
+void trace_levels(const Block& block, int levels[3][16], uint32_t recon[16]) {
+  for (int c = 0; c < 3; ++c)
+    for (int i = 0; i < 16; ++i) levels[c][i] = block.code[c][i];
+  if (block.mode == SCH_MODE_FLAT)
+    for (int c = 0; c < 3; ++c)
+      for (int i = block.flag ? 2 : 1; i < 16; ++i) levels[c][i] = 0;
+  for (int i = 0; i < 16; ++i)
+    recon[i] =
+        sch_pack_ycocg(block.rec[0][i], block.rec[1][i], block.rec[2][i]);
+}
+
+// Entry fields known before the block updates the slice
+void trace_before(const SchConfig& cfg, const Slice& slice, int slice_index,
+                  const int src[3][16], const Block candidate[5],
+                  const bool offered[5], const bool allowed[5], int chosen,
+                  SchEncTrace& trace) {
+  const int spr = sch_spr(cfg);
+  trace.slice = slice_index;
+  trace.slice_row = slice_index / spr;
+  trace.slice_col = slice_index % spr;
+  trace.n = slice.n();
+  trace.nb = slice.nb();
+  trace.block_row = slice.row();
+  trace.x0 = slice.x0();
+  trace.width = slice.width();
+  trace.qp_rc = slice.qp();
+  trace.lambda = cfg.lambda[slice.qp()];
+  for (int c = 0; c < 3; ++c)
+    for (int g = 0; g < 4; ++g) trace.k_in[c][g] = slice.k_in(c, g);
+  trace.dpcm_predictor = slice.dpcm_predictor();
+
+  // Line pair above
+  trace.has_above = slice.row() > 0;
+  for (int j = 0; j < SCH_ABOVE_COLS; ++j) {
+    const int x = slice.x0() + SCH_ABOVE_FIRST + j;
+    const bool inside = trace.has_above && x >= 0 && x < slice.width();
+    trace.above_inside[j] = inside;
+    for (int line = 0; line < 2; ++line)
+      for (int c = 0; c < 3; ++c)
+        trace.above[line][c][j] =
+            inside ? slice.at(c, 2 * slice.row() - 2 + line, x) : 0;
+  }
+  for (int c = 0; c < 3; ++c)
+    for (int i = 0; i < 16; ++i) trace.source[c][i] = src[c][i];
+
+  // Candidates in SchMode order
+  for (int m = 0; m < 5; ++m) {
+    SchTraceMode& out = trace.mode[kTieMode[m]];
+    out = SchTraceMode{};
+    if (!offered[m]) continue;
+    const Block& block = candidate[m];
+    out.offered = 1;
+    out.allowed = allowed[m];
+    out.param = block.param;
+    out.two_color = block.mode == SCH_MODE_FLAT ? block.flag : 0;
+    out.map = block.map;
+    trace_levels(block, out.levels, out.recon);
+    out.header_bits = block.header_bits;
+    for (int c = 0; c < 3; ++c)
+      for (int g = 0; g < 4; ++g) out.group_bits[c][g] = block.group_bits[c][g];
+    out.bits = block.bits;
+    out.dist = block.dist;
+  }
+  trace.chosen = chosen;
+  trace.used_before = slice.used();
+}
+
+void trace_after(const Slice& slice, SchEncTrace& trace) {
+  trace.fullness = slice.fullness();
+  trace.qp_after8 = slice.qp_of_fullness(slice.fullness());
+  for (int c = 0; c < 3; ++c)
+    for (int g = 0; g < 4; ++g) trace.k_out[c][g] = slice.k_stored(c, g);
+}
+
+// Gathers per-slice entries into the hardware's coding order: block rows in
+// raster order over the slice rows and columns given.
+template <typename Entry>
+void coding_order(const SchConfig& cfg, int row0, int row1, int col0, int col1,
+                  std::vector<std::vector<Entry>>& parts,
+                  std::vector<Entry>& out) {
+  out.clear();
+  const int cols = col1 - col0 + 1;
+  size_t total = 0;
+  for (const auto& part : parts) total += part.size();
+  out.reserve(total);
+  for (int row = row0; row <= row1; ++row)
+    for (int block_row = 0; block_row < cfg.slice_h / 2; ++block_row)
+      for (int col = col0; col <= col1; ++col) {
+        const auto& part = parts[size_t((row - row0) * cols + col - col0)];
+        const size_t per_row = size_t(sch_slice_width(cfg, col) / 8);
+        for (size_t j = 0; j < per_row; ++j)
+          out.push_back(part[size_t(block_row) * per_row + j]);
+      }
+  parts.clear();
+}
+
 // Encodes one slice from its YCoCg planes into slice_bytes bytes at out.
 void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
                   const std::vector<int> planes[3], int slice_index,
-                  uint8_t* out, std::vector<BlockInfo>* infos) {
+                  uint8_t* out, std::vector<BlockInfo>* infos,
+                  std::vector<SchEncTrace>* traces) {
   Slice slice(fmt, cfg, width);
   BitWriter streams[4];
   std::vector<BlockInfo> local(size_t(slice.nb()));
+  if (traces) traces->assign(size_t(slice.nb()), SchEncTrace{});
   unsigned mask = cfg.mode_mask | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
   if (!cfg.has_bp) mask &= ~SCH_MASK_BP;
 
@@ -842,6 +951,7 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
     const int64_t lambda = cfg.lambda[slice.qp()];
     int chosen = -1;
     int64_t best = 0;
+    bool allowed[5] = {false, false, false, false, false};
     for (int m = 0; m < 5; ++m) {
       if (!offered[m]) continue;
       Block& block = candidate[m];
@@ -850,6 +960,7 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
       if (qualifies && block.dist != 0) continue;
       if (slice.used() + block.bits + reserve > fmt.budget) continue;
       if (adaptive_mode(block.mode) && block.bits > fmt.cost_cap) continue;
+      allowed[m] = true;
       const int64_t cost = 16 * block.dist + lambda * block.bits;
       if (chosen < 0 || cost < best) {
         chosen = m;
@@ -861,7 +972,12 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
     const Block& block = candidate[chosen];
     write_block(fmt, slice, block, streams);
     fill_info(fmt, slice, block, slice_index, local[size_t(n)]);
+    SchEncTrace* trace = traces ? &(*traces)[size_t(n)] : nullptr;
+    if (trace)
+      trace_before(cfg, slice, slice_index, src, candidate, offered, allowed,
+                   block.mode, *trace);
     slice.finish_block(block);
+    if (trace) trace_after(slice, *trace);
   }
 
   // Slot assignment and packing
@@ -903,8 +1019,10 @@ struct DecodeFlags {
 void decode_slice(const Format& fmt, const SchConfig& cfg, int width,
                   const std::vector<uint8_t>& mem, size_t base,
                   int slice_index, std::vector<int> planes[3],
-                  std::vector<BlockInfo>* infos, DecodeFlags& flags) {
+                  std::vector<BlockInfo>* infos,
+                  std::vector<SchDecTrace>* traces, DecodeFlags& flags) {
   Slice slice(fmt, cfg, width);
+  if (traces) traces->assign(size_t(slice.nb()), SchDecTrace{});
   BitReader readers[4];
   SlotModel slots(fmt.ns, fmt.group_max);
 
@@ -997,9 +1115,33 @@ void decode_slice(const Format& fmt, const SchConfig& cfg, int width,
         planes[c][size_t(y0 + (i >> 3)) * width + x0 + (i & 7)] =
             block.rec[c][i];
 
-    if (infos) {
-      infos->emplace_back();
-      fill_info(fmt, slice, block, slice_index, infos->back());
+    BlockInfo info;
+    fill_info(fmt, slice, block, slice_index, info);
+    if (infos) infos->push_back(info);
+    if (traces) {
+      SchDecTrace& trace = (*traces)[size_t(n)];
+      const int spr = sch_spr(cfg);
+      trace.slice = slice_index;
+      trace.slice_row = slice_index / spr;
+      trace.slice_col = slice_index % spr;
+      trace.n = n;
+      trace.block_row = slice.row();
+      trace.x0 = slice.x0();
+      trace.width = width;
+      trace.mode = block.mode;
+      trace.two_color = info.two_color;
+      trace.map = block.mode == SCH_MODE_FLAT ? block.map : 0;
+      trace.param = block.param;
+      trace_levels(block, trace.levels, trace.recon);
+      for (int c = 0; c < 3; ++c)
+        for (int g = 0; g < 4; ++g) {
+          trace.k_in[c][g] = slice.k_in(c, g);
+          trace.group_bits[c][g] = block.group_bits[c][g];
+        }
+      trace.qp_rc = info.qp_rc;
+      trace.block_qp = info.block_qp;
+      trace.header_bits = block.header_bits;
+      trace.bits = block.bits;
     }
     slice.finish_block(block);
   }
@@ -1190,7 +1332,15 @@ void sch_slot_model(const SchConfig& cfg, const std::vector<BlockInfo>& blocks,
 
 void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
                 std::vector<uint8_t>& mem, std::vector<BlockInfo>* blocks) {
+  sch_encode_trace(cfg, rgb, mem, blocks, nullptr);
+}
+
+void sch_encode_trace(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
+                      std::vector<uint8_t>& mem,
+                      std::vector<BlockInfo>* blocks,
+                      std::vector<SchEncTrace>* trace) {
   if (blocks) blocks->clear();
+  if (trace) trace->clear();
   if (!sch_config_legal(cfg, nullptr)) return;
   const Format fmt = make_format(cfg);
   const int spr = sch_spr(cfg);
@@ -1211,6 +1361,7 @@ void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
   const int cols = col1 - col0 + 1;
   const int count = cols * (row1 - row0 + 1);
   std::vector<std::vector<BlockInfo>> results(static_cast<size_t>(count));
+  std::vector<std::vector<SchEncTrace>> traces(trace ? size_t(count) : 0);
   run_slices(cfg, count, [&](int job) {
     const int row = row0 + job / cols;
     const int col = col0 + job % cols;
@@ -1234,17 +1385,28 @@ void sch_encode(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
     const int s = row * spr + col;
     encode_slice(fmt, cfg, width, planes, s,
                  mem.data() + size_t(s) * fmt.slice_bytes,
-                 blocks ? &results[size_t(job)] : nullptr);
+                 blocks ? &results[size_t(job)] : nullptr,
+                 trace ? &traces[size_t(job)] : nullptr);
   });
   if (blocks)
     for (const auto& part : results)
       blocks->insert(blocks->end(), part.begin(), part.end());
+  if (trace) coding_order(cfg, row0, row1, col0, col1, traces, *trace);
 }
 
 void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
                 std::vector<uint32_t>& rgb, std::vector<BlockInfo>* blocks,
                 bool* overrun, bool* bp_unsupported) {
+  sch_decode_trace(cfg, mem, rgb, blocks, nullptr, overrun, bp_unsupported);
+}
+
+void sch_decode_trace(const SchConfig& cfg, const std::vector<uint8_t>& mem,
+                      std::vector<uint32_t>& rgb,
+                      std::vector<BlockInfo>* blocks,
+                      std::vector<SchDecTrace>* trace, bool* overrun,
+                      bool* bp_unsupported) {
   if (blocks) blocks->clear();
+  if (trace) trace->clear();
   if (overrun) *overrun = false;
   if (bp_unsupported) *bp_unsupported = false;
   rgb.clear();
@@ -1258,6 +1420,7 @@ void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
   rgb.assign(size_t(cfg.frame_w) * cfg.frame_h, 0);
   std::vector<std::vector<BlockInfo>> results(static_cast<size_t>(count));
   std::vector<DecodeFlags> flags(static_cast<size_t>(count));
+  std::vector<std::vector<SchDecTrace>> traces(trace ? size_t(count) : 0);
   run_slices(cfg, count, [&](int s) {
     const int row = s / spr;
     const int col = s % spr;
@@ -1265,7 +1428,8 @@ void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
     std::vector<int> planes[3];
     for (auto& plane : planes) plane.assign(size_t(width) * cfg.slice_h, 0);
     decode_slice(fmt, cfg, width, mem, size_t(s) * fmt.slice_bytes, s, planes,
-                 blocks ? &results[size_t(s)] : nullptr, flags[size_t(s)]);
+                 blocks ? &results[size_t(s)] : nullptr,
+                 trace ? &traces[size_t(s)] : nullptr, flags[size_t(s)]);
     for (int y = 0; y < cfg.slice_h; ++y)
       for (int x = 0; x < width; ++x) {
         const size_t index = size_t(y) * width + x;
@@ -1283,4 +1447,5 @@ void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
     if (bp_unsupported && flags[size_t(s)].bp_unsupported)
       *bp_unsupported = true;
   }
+  if (trace) coding_order(cfg, 0, sch_sr(cfg) - 1, 0, spr - 1, traces, *trace);
 }

@@ -135,6 +135,93 @@ void sch_decode(const SchConfig& cfg, const std::vector<uint8_t>& mem,
                 bool* overrun, bool* bp_unsupported = nullptr);
 
 // -----------------------------------------------------------------------------
+// Block traces
+// -----------------------------------------------------------------------------
+
+// Column j of the line pair above is slice column x0 - 16 + j.
+enum : int { SCH_ABOVE_COLS = 40, SCH_ABOVE_FIRST = -16 };
+
+// One candidate of the encoder decision. levels holds the mapped values m
+// in stream order (transform S(h0), S(h1), D(h0), D(h1) per group, others
+// pixel order), the codes for midpoint, and for flat/two-color the unsigned
+// colours in [c][0] and [c][1].
+struct SchTraceMode {
+  int      offered;           // candidate formed
+  int      allowed;           // after every decision rule
+  int      param;             // DPCM predictor or block-prediction offset
+  int      two_color;         // flat/two-color only
+  uint32_t map;               // two-color map as coded
+  int      levels[3][16];
+  uint32_t recon[16];         // packed as BlockInfo::recon
+  int      header_bits;
+  int      group_bits[3][4];  // [component][group]
+  int      bits;              // R
+  int64_t  dist;              // D
+};
+
+struct SchEncTrace {
+  int          slice;           // s = slice_row * SPR + slice_col
+  int          slice_row;
+  int          slice_col;
+  int          n;
+  int          nb;
+  int          block_row;       // within the slice
+  int          x0;              // within the slice
+  int          width;           // slice width
+  int          qp_rc;
+  uint32_t     lambda;          // lambda(QPrc)
+  int          k_in[3][4];
+  int          dpcm_predictor;
+  int          has_above;
+  int          above[2][3][SCH_ABOVE_COLS];  // [P0, P1][component][column]
+  int          above_inside[SCH_ABOVE_COLS];  // 0 off the slice, value 0
+  int          source[3][16];   // YCoCg
+  SchTraceMode mode[5];         // SchMode order
+  int          chosen;          // SchMode
+  int          used_before;     // U
+  int          fullness;        // F_n
+  int          qp_after8;       // QPT(F_n) clamped, QPrc of block n + 8
+  int          k_out[3][4];     // k left in the block column
+};
+
+struct SchDecTrace {
+  int      slice;
+  int      slice_row;
+  int      slice_col;
+  int      n;
+  int      block_row;
+  int      x0;
+  int      width;
+  int      mode;            // SchMode as parsed
+  int      two_color;
+  uint32_t map;
+  int      param;           // offset as parsed, or derived DPCM predictor
+  int      levels[3][16];   // as parsed, same layout as SchTraceMode
+  int      k_in[3][4];
+  int      qp_rc;
+  int      block_qp;        // -1 for flat/two-color
+  int      header_bits;
+  int      group_bits[3][4];
+  int      bits;
+  uint32_t recon[16];
+};
+
+// The same as sch_encode and sch_decode, with one trace entry per block in
+// the order the hardware codes them: block rows in raster order over the
+// frame (or window), so the segments of one slice row interleave. A null
+// trace pointer skips the trace.
+void sch_encode_trace(const SchConfig& cfg, const std::vector<uint32_t>& rgb,
+                      std::vector<uint8_t>& mem,
+                      std::vector<BlockInfo>* blocks,
+                      std::vector<SchEncTrace>* trace);
+
+void sch_decode_trace(const SchConfig& cfg, const std::vector<uint8_t>& mem,
+                      std::vector<uint32_t>& rgb,
+                      std::vector<BlockInfo>* blocks,
+                      std::vector<SchDecTrace>* trace, bool* overrun,
+                      bool* bp_unsupported = nullptr);
+
+// -----------------------------------------------------------------------------
 // Slot model
 // -----------------------------------------------------------------------------
 
