@@ -209,6 +209,9 @@ struct RefBlock {
   int qp = 0;
   int bits = 0;
   int rec[3][16] = {};
+  int value[3][16] = {};
+  int flag = 0;
+  uint32_t map = 0;
 };
 
 int floor_div(int64_t a, int64_t b) {
@@ -330,6 +333,10 @@ class RefDecoder {
         }
       }
 
+      for (int c = 0; c < 3; ++c)
+        for (int i = 0; i < 16; ++i) block.value[c][i] = value[c][i];
+      block.flag = flag;
+      block.map = map;
       reconstruct(block.mode, block.param, flag, map, value, s, row, x0, block.rec);
       if (block.mode == SCH_MODE_DPCM) block.param = dpcm_predictor(row, x0);
       if (block.mode == SCH_MODE_BP && !cfg_.has_bp)
@@ -2152,6 +2159,385 @@ void test_threads() {
   check.expect(decoded.size() == serial_blocks.size(), "decoded block count");
 }
 
+// =============================================================================
+// Block traces
+// =============================================================================
+
+bool same_info(const BlockInfo& a, const BlockInfo& b) {
+  bool same = a.slice == b.slice && a.n == b.n && a.mode == b.mode &&
+              a.two_color == b.two_color && a.param == b.param && a.qp_rc == b.qp_rc &&
+              a.block_qp == b.block_qp && a.bits == b.bits && a.header_bits == b.header_bits;
+  for (int c = 0; c < 3; ++c)
+    for (int g = 0; g < 4; ++g) same &= a.group_bits[c][g] == b.group_bits[c][g];
+  for (int i = 0; i < 16; ++i) same &= a.recon[i] == b.recon[i];
+  return same;
+}
+
+// Frame position of a traced block, for the coding order
+long trace_position(const SchConfig& cfg, int slice_row, int slice_col, int block_row, int x0) {
+  const long y = long(slice_row) * cfg.slice_h + 2 * block_row;
+  const long x = long(slice_col) * cfg.slice_w + x0;
+  return y * cfg.frame_w + x;
+}
+
+int rice_bits(int m, int k, int depth) { return (m >> k) < 8 ? (m >> k) + 1 + k : 8 + depth + 4; }
+
+// Checks one encoder trace against the outputs of the untraced encoder, the
+// format's rules and a parse of the memory image by the separate decoder.
+void check_trace(const SchConfig& cfg, const Frame& frame, const std::string& label) {
+  Check check("trace, " + label);
+  const Rate rate = rate_of(cfg);
+  const int spr = (cfg.frame_w + cfg.slice_w - 1) / cfg.slice_w;
+  const int sr = cfg.frame_h / cfg.slice_h;
+  const int budget = cfg.slice_w * cfg.slice_h * cfg.bpp;
+  const int tail = 67 + 3 * (4 * (12 + cfg.depth) + 47) + 47;
+  const int rf = std::max(3 + 16 * (midpoint_bits(rate, 0) + midpoint_bits(rate, 1) +
+                                    midpoint_bits(rate, 2)),
+                          20 + 2 * (3 * cfg.depth + 2));
+  const int qp_max = 2 * cfg.depth - 1;
+  auto width_of = [&](int col) {
+    return col == spr - 1 ? cfg.frame_w - (spr - 1) * cfg.slice_w : cfg.slice_w;
+  };
+
+  // Input of the window
+  const int col0 = cfg.partial ? cfg.win_col0 : 0;
+  const int col1 = cfg.partial ? cfg.win_col1 : spr - 1;
+  const int row0 = cfg.partial ? cfg.win_row0 : 0;
+  const int row1 = cfg.partial ? cfg.win_row1 : sr - 1;
+  int in_w = 0;
+  for (int col = col0; col <= col1; ++col) in_w += width_of(col);
+  std::vector<uint32_t> input;
+  for (int y = row0 * cfg.slice_h; y < (row1 + 1) * cfg.slice_h; ++y)
+    for (int x = col0 * cfg.slice_w; x < col0 * cfg.slice_w + in_w; ++x)
+      input.push_back(frame.pixels[size_t(y) * cfg.frame_w + x]);
+
+  // Untraced and traced runs
+  std::vector<uint8_t> plain_mem;
+  std::vector<BlockInfo> plain;
+  sch_encode(cfg, input, plain_mem, &plain);
+  std::vector<uint8_t> mem;
+  std::vector<BlockInfo> blocks;
+  std::vector<SchEncTrace> trace;
+  sch_encode_trace(cfg, input, mem, &blocks, &trace);
+  check.expect(!plain.empty() && mem == plain_mem, "memory image differs from sch_encode");
+  bool same = blocks.size() == plain.size();
+  for (size_t i = 0; same && i < plain.size(); ++i) same = same_info(blocks[i], plain[i]);
+  check.expect(same, "BlockInfo differs from sch_encode");
+  check.expect(trace.size() == blocks.size(),
+               text("%zu trace entries for %zu blocks", trace.size(), blocks.size()));
+  if (check.errors()) return;
+
+  // Blocks by slice and index
+  std::vector<std::vector<const BlockInfo*>> by_slice(size_t(spr * sr));
+  for (const BlockInfo& block : blocks) {
+    auto& list = by_slice[size_t(block.slice)];
+    if (list.size() <= size_t(block.n)) list.resize(size_t(block.n) + 1, nullptr);
+    list[size_t(block.n)] = &block;
+  }
+  std::vector<std::vector<const SchEncTrace*>> trace_of(size_t(spr * sr));
+  long previous = -1;
+  for (const SchEncTrace& t : trace) {
+    const bool valid = t.slice >= 0 && t.slice < spr * sr &&
+                       t.slice == t.slice_row * spr + t.slice_col && t.width == width_of(t.slice_col) &&
+                       t.nb == (t.width / 8) * (cfg.slice_h / 2) && t.n >= 0 && t.n < t.nb &&
+                       t.block_row == t.n / (t.width / 8) && t.x0 == (t.n % (t.width / 8)) * 8 &&
+                       size_t(t.slice) < by_slice.size() && size_t(t.n) < by_slice[size_t(t.slice)].size() &&
+                       by_slice[size_t(t.slice)][size_t(t.n)];
+    if (!check.expect(valid, text("slice %d block %d: geometry of the entry", t.slice, t.n))) return;
+    const long position = trace_position(cfg, t.slice_row, t.slice_col, t.block_row, t.x0);
+    check.expect(position > previous,
+                 text("slice %d block %d out of coding order", t.slice, t.n));
+    previous = position;
+    auto& list = trace_of[size_t(t.slice)];
+    if (list.size() <= size_t(t.n)) list.resize(size_t(t.n) + 1, nullptr);
+    list[size_t(t.n)] = &t;
+  }
+
+  // Separate parse of every encoded slice
+  const size_t slice_bytes = size_t(16 * ((budget + 127) / 128));
+  std::vector<std::vector<RefBlock>> parsed(size_t(spr * sr));
+  for (int s = 0; s < spr * sr; ++s)
+    if (!by_slice[size_t(s)].empty()) {
+      RefDecoder ref(cfg, width_of(s % spr), mem, size_t(s) * slice_bytes);
+      parsed[size_t(s)] = ref.run();
+    }
+
+  unsigned mask = cfg.mode_mask | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
+  if (!cfg.has_bp) mask &= ~SCH_MASK_BP;
+  static const int kTieOrder[5] = {SCH_MODE_FLAT, SCH_MODE_TRANSFORM, SCH_MODE_DPCM, SCH_MODE_BP,
+                                   SCH_MODE_MIDPOINT};
+  // Slices interleave in coding order, so rate control is followed per slice
+  std::vector<long> used_of(size_t(spr * sr), 0);
+  std::vector<int> fullness_of(size_t(spr * sr), tail);
+  for (const SchEncTrace& t : trace) {
+    long& used = used_of[size_t(t.slice)];
+    int& fullness = fullness_of[size_t(t.slice)];
+    const BlockInfo& info = *by_slice[size_t(t.slice)][size_t(t.n)];
+    const std::string where = text("slice %d block %d", t.slice, t.n);
+    const int per_row = t.width / 8;
+
+    // Chosen candidate against BlockInfo
+    const SchTraceMode& pick = t.mode[t.chosen];
+    bool agree = t.chosen == info.mode && pick.offered && pick.allowed && pick.bits == info.bits &&
+                 pick.header_bits == info.header_bits && t.qp_rc == info.qp_rc &&
+                 pick.two_color == info.two_color;
+    if (info.mode == SCH_MODE_DPCM || info.mode == SCH_MODE_BP) agree &= pick.param == info.param;
+    for (int c = 0; c < 3; ++c)
+      for (int g = 0; g < 4; ++g) agree &= pick.group_bits[c][g] == info.group_bits[c][g];
+    for (int i = 0; i < 16; ++i) agree &= pick.recon[i] == info.recon[i];
+    check.expect(agree, where + ": chosen candidate differs from BlockInfo");
+    check.expect(t.lambda == cfg.lambda[t.qp_rc], where + ": lambda");
+
+    // Levels of the chosen candidate as the separate decoder parses them
+    const RefBlock& ref = parsed[size_t(t.slice)][size_t(t.n)];
+    bool levels = ref.mode == t.chosen;
+    for (int c = 0; c < 3; ++c)
+      for (int i = 0; i < 16; ++i) levels &= ref.value[c][i] == pick.levels[c][i];
+    if (t.chosen == SCH_MODE_FLAT) levels &= ref.flag == pick.two_color && ref.map == pick.map;
+    check.expect(levels, where + ": levels differ from the parse of the memory image");
+
+    // Source and line pair above
+    bool source = true;
+    for (int i = 0; i < 16; ++i) {
+      int x = 0;
+      int y = 0;
+      block_pixel(cfg, info, i, x, y);
+      int sample[3];
+      source_sample(frame.pixels[size_t(y) * cfg.frame_w + x], cfg.depth, sample);
+      for (int c = 0; c < 3; ++c) source &= t.source[c][i] == sample[c];
+    }
+    check.expect(source, where + ": source samples");
+    check.expect(t.has_above == (t.block_row > 0), where + ": line pair above flag");
+    bool above = true;
+    for (int j = 0; j < SCH_ABOVE_COLS; ++j) {
+      const int x = t.x0 + SCH_ABOVE_FIRST + j;
+      const bool inside = t.block_row > 0 && x >= 0 && x < t.width;
+      above &= t.above_inside[j] == int(inside);
+      for (int line = 0; line < 2; ++line) {
+        int want[3] = {0, 0, 0};
+        if (inside) {
+          const BlockInfo& up = *by_slice[size_t(t.slice)][size_t((t.block_row - 1) * per_row + x / 8)];
+          recon_sample(up.recon[8 * line + x % 8], want);
+        }
+        for (int c = 0; c < 3; ++c) above &= t.above[line][c][j] == want[c];
+      }
+    }
+    check.expect(above, where + ": line pair above");
+
+    // Each candidate on its own
+    int colors = 1;
+    for (int i = 1; i < 16 && colors <= 2; ++i) {
+      bool seen = false;
+      for (int j = 0; j < i && !seen; ++j)
+        seen = t.source[0][i] == t.source[0][j] && t.source[1][i] == t.source[1][j] &&
+               t.source[2][i] == t.source[2][j];
+      colors += !seen;
+    }
+    const bool qualifies = colors <= 2;
+    const bool offer[5] = {(mask & SCH_MASK_TRANSFORM) != 0, (mask & SCH_MASK_DPCM) != 0,
+                           (mask & SCH_MASK_BP) && t.block_row > 0, true, qualifies};
+    for (int m = 0; m < 5; ++m) {
+      const SchTraceMode& cand = t.mode[m];
+      const std::string what = where + text(" mode %d", m);
+      if (!check.expect(cand.offered == int(offer[m]), what + ": offered")) continue;
+      if (!cand.offered) continue;
+      int rec[3][16];
+      int64_t dist = 0;
+      bool bound = true;
+      for (int i = 0; i < 16; ++i) {
+        int r[3];
+        recon_sample(cand.recon[i], r);
+        for (int c = 0; c < 3; ++c) {
+          rec[c][i] = r[c];
+          const int e = t.source[c][i] - r[c];
+          dist += int64_t(c == 0 ? 12 : (c == 1 ? 2 : 3)) * e * e;
+        }
+      }
+      check.expect(dist == cand.dist, what + text(": distortion %lld, recomputed %lld",
+                                                  (long long)cand.dist, (long long)dist));
+      int header = 0;
+      int groups = 0;
+      bool lengths = true;
+      if (m <= SCH_MODE_BP) {
+        header = m == SCH_MODE_BP ? 7 : 2;
+        for (int c = 0; c < 3; ++c)
+          for (int g = 0; g < 4; ++g) {
+            int len = 0;
+            for (int j = 0; j < 4; ++j) len += rice_bits(cand.levels[c][4 * g + j], t.k_in[c][g], cfg.depth);
+            lengths &= len == cand.group_bits[c][g];
+            groups += len;
+          }
+        BlockInfo as_block = info;
+        as_block.mode = m;
+        as_block.block_qp = t.qp_rc;
+        for (int c = 0; c < 3; ++c)
+          for (int i = 0; i < 16; ++i)
+            bound &= std::abs(t.source[c][i] - rec[c][i]) <= error_bound(as_block, c, rate);
+      } else if (m == SCH_MODE_MIDPOINT) {
+        header = 3;
+        for (int c = 0; c < 3; ++c) {
+          const int bits = midpoint_bits(rate, c);
+          const int offset = c == 0 ? 0 : 1 << cfg.depth;
+          for (int g = 0; g < 4; ++g) lengths &= cand.group_bits[c][g] == 4 * bits;
+          for (int i = 0; i < 16; ++i)
+            lengths &= cand.levels[c][i] == (t.source[c][i] + offset) >> (comp_width(cfg.depth, c) - bits);
+          groups += 16 * bits;
+        }
+      } else {
+        header = cand.two_color ? 20 : 4;
+        for (int c = 0; c < 3; ++c) {
+          const int offset = c == 0 ? 0 : 1 << cfg.depth;
+          lengths &= cand.levels[c][0] - offset == t.source[c][0];
+          for (int i = 0; i < 16; ++i) {
+            const bool one = cand.two_color && ((cand.map >> i) & 1);
+            lengths &= t.source[c][i] == cand.levels[c][one ? 1 : 0] - offset;
+          }
+          lengths &= cand.group_bits[c][0] == comp_width(cfg.depth, c) * (cand.two_color ? 2 : 1);
+          groups += cand.group_bits[c][0];
+        }
+        lengths &= (cand.map & 1) == 0;
+      }
+      check.expect(lengths && cand.header_bits == header && cand.bits == header + groups,
+                   what + text(": levels and lengths, cost %d", cand.bits));
+      check.expect(bound, what + ": reconstruction outside the error bound of QPrc");
+
+      // Rules 1 to 3
+      bool allow = !qualifies || cand.dist == 0;
+      allow &= used + cand.bits + long(rf) * (t.nb - t.n - 1) + tail <= budget;
+      if (m <= SCH_MODE_BP) allow &= cand.bits <= 32 * cfg.bpp;
+      check.expect(cand.allowed == int(allow), what + text(": allowed %d, rules give %d",
+                                                           cand.allowed, int(allow)));
+    }
+
+    // Rule 4
+    int best = -1;
+    int64_t best_cost = 0;
+    for (int m : kTieOrder) {
+      const SchTraceMode& cand = t.mode[m];
+      if (!cand.allowed) continue;
+      const int64_t cost = 16 * cand.dist + int64_t(t.lambda) * cand.bits;
+      if (best < 0 || cost < best_cost) {
+        best = m;
+        best_cost = cost;
+      }
+    }
+    check.expect(best == t.chosen, where + text(": lowest J is mode %d, chosen %d", best, t.chosen));
+
+    // Predictor and offset
+    check.expect(t.dpcm_predictor >= 1 && t.dpcm_predictor <= 7 &&
+                     (t.block_row > 0 || t.dpcm_predictor == 1) &&
+                     (!t.mode[SCH_MODE_DPCM].offered ||
+                      t.mode[SCH_MODE_DPCM].param == t.dpcm_predictor),
+                 where + ": DPCM predictor");
+
+    // Rate control
+    check.expect(t.used_before == used, where + text(": U %d, expected %ld", t.used_before, used));
+    used += info.bits;
+    fullness = std::max(-32768, std::min(32767, fullness + info.bits - 16 * cfg.bpp));
+    int j = 0;
+    for (int i = 1; i < 16; ++i) j += fullness >= cfg.th[i];
+    const int qp_next = std::min(int(cfg.qp[j]), qp_max);
+    check.expect(t.fullness == fullness && t.qp_after8 == qp_next,
+                 where + text(": F %d QP %d, expected F %d QP %d", t.fullness, t.qp_after8,
+                              fullness, qp_next));
+    const auto& list = by_slice[size_t(t.slice)];
+    if (size_t(t.n) + 8 < list.size())
+      check.expect(list[size_t(t.n) + 8]->qp_rc == t.qp_after8, where + ": QP of block n + 8");
+
+    // k in and out
+    bool k_ok = true;
+    for (int c = 0; c < 3; ++c)
+      for (int g = 0; g < 4; ++g) {
+        const int s = c == 0 ? t.qp_rc / 2 : (t.qp_rc + 1) / 2;
+        int want = std::max(0, 2 - s);
+        if (t.block_row > 0)
+          want = trace_of[size_t(t.slice)][size_t(t.n - per_row)]->k_out[c][g];
+        k_ok &= t.k_in[c][g] == want;
+        int out = t.k_in[c][g];
+        if (t.chosen <= SCH_MODE_BP) {
+          const int sum = pick.levels[c][4 * g] + pick.levels[c][4 * g + 1] +
+                          pick.levels[c][4 * g + 2] + pick.levels[c][4 * g + 3];
+          int length = 0;
+          while ((sum >> 2) >> length) ++length;
+          out = std::min(cfg.depth + 3, length);
+        }
+        k_ok &= t.k_out[c][g] == out;
+      }
+    check.expect(k_ok, where + ": k in or out");
+  }
+
+  // Decoder trace
+  if (cfg.partial) return;
+  Check dec("decoder trace, " + label);
+  std::vector<uint32_t> plain_out;
+  std::vector<BlockInfo> plain_dec;
+  bool overrun = false;
+  sch_decode(cfg, mem, plain_out, &plain_dec, &overrun);
+  std::vector<uint32_t> out;
+  std::vector<BlockInfo> decoded;
+  std::vector<SchDecTrace> dtrace;
+  bool traced_overrun = false;
+  sch_decode_trace(cfg, mem, out, &decoded, &dtrace, &traced_overrun);
+  dec.expect(out == plain_out && !overrun && !traced_overrun, "decoded frame differs from sch_decode");
+  same = decoded.size() == plain_dec.size();
+  for (size_t i = 0; same && i < decoded.size(); ++i) same = same_info(decoded[i], plain_dec[i]);
+  dec.expect(same, "BlockInfo differs from sch_decode");
+  if (!dec.expect(dtrace.size() == trace.size(),
+                  text("%zu decoder entries for %zu blocks", dtrace.size(), trace.size())))
+    return;
+  for (size_t i = 0; i < dtrace.size(); ++i) {
+    const SchDecTrace& d = dtrace[i];
+    const SchEncTrace& e = trace[i];
+    const std::string where = text("slice %d block %d", d.slice, d.n);
+    bool match = d.slice == e.slice && d.slice_row == e.slice_row && d.slice_col == e.slice_col &&
+                 d.n == e.n && d.block_row == e.block_row && d.x0 == e.x0 && d.width == e.width;
+    if (!dec.expect(match, where + ": order differs from the encoder trace")) return;
+    const SchTraceMode& pick = e.mode[e.chosen];
+    const BlockInfo& info = *by_slice[size_t(e.slice)][size_t(e.n)];
+    match = d.mode == e.chosen && d.two_color == pick.two_color && d.map == pick.map &&
+            d.param == info.param && d.qp_rc == e.qp_rc && d.block_qp == info.block_qp &&
+            d.bits == info.bits && d.header_bits == info.header_bits;
+    for (int c = 0; c < 3; ++c) {
+      for (int g = 0; g < 4; ++g)
+        match &= d.k_in[c][g] == e.k_in[c][g] && d.group_bits[c][g] == info.group_bits[c][g];
+      for (int p = 0; p < 16; ++p) match &= d.levels[c][p] == pick.levels[c][p];
+    }
+    for (int p = 0; p < 16; ++p) match &= d.recon[p] == info.recon[p];
+    dec.expect(match, where + ": decoder entry differs from the encoder's choice");
+  }
+}
+
+void test_trace() {
+  for (const Rate& rate : kRates) {
+    const int height = sch_min_slice_h(64, rate.depth, rate.bpp) * 2;
+    SchConfig cfg = make_config(rate, 232, 2 * height, 64, height);
+    const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, rate.depth, kMixed, 31);
+    check_trace(cfg, frame, text("narrow slices at %d bpp", rate.bpp));
+  }
+  {
+    SchConfig cfg = make_config(kRates[1], 384, 64, 128, 16);
+    const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, 8, kPhoto, 32);
+    check_trace(cfg, frame, "photo at 8 bpp");
+    cfg.partial = true;
+    cfg.win_col0 = 1;
+    cfg.win_col1 = 2;
+    cfg.win_row0 = 1;
+    cfg.win_row1 = 2;
+    check_trace(cfg, frame, "partial update at 8 bpp");
+  }
+  {
+    SchConfig cfg = make_config(kRates[1], 256, 32, 128, 16);
+    cfg.mode_mask = SCH_MASK_BP | SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
+    const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, 8, kGraphic, 13);
+    check_trace(cfg, frame, "block prediction only");
+  }
+  {
+    SchConfig cfg = make_config(kRates[2], 256, 32, 128, 16);
+    const Frame frame = make_frame(cfg.frame_w, cfg.frame_h, 10, kNoise, 33);
+    check_trace(cfg, frame, "noise at 10 bpp");
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -2171,6 +2557,7 @@ int main(int argc, char** argv) {
   test_corrupt();
   test_partial();
   test_noise();
+  test_trace();
   if (!quick) {
     test_roundtrip();
     test_threads();
