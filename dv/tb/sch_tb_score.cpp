@@ -89,7 +89,7 @@ SchConfig& working_config() {
 }
 
 unsigned& mode_mask() {
-  static unsigned instance = SCH_MASK_MIDPOINT | SCH_MASK_FLAT;
+  static unsigned instance = SCH_MASK_ALL;
   return instance;
 }
 

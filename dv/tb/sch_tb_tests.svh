@@ -1316,10 +1316,6 @@ task automatic run_test();
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
     "no10": test_no10();
-    "full_mask": begin
-      tb_set_mode_mask(MaskAll);
-      test_rate(8);
-    end
     "random": test_random();
     default: tb_fail($sformatf("unknown test %s", TEST));
   endcase

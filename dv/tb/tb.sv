@@ -6,7 +6,8 @@ module tb #(
     parameter int    SCH_HAS_10BIT = 1,
     parameter int    SCH_HAS_BP    = 1,
     parameter string TEST          = "regs",
-    parameter string IMAGES        = "build/tb/images"
+    parameter string IMAGES        = "build/tb/images",
+    parameter int    MODES         = 31
 );
 
   import sch_tb_regs_pkg::*;
@@ -504,8 +505,9 @@ module tb #(
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
     tb_start(seed, SCH_HAS_10BIT, SCH_HAS_BP, IMAGES);
-    $display("START tb %s: seed %0d, SCH_HAS_10BIT %0d, SCH_HAS_BP %0d", TEST, seed, SCH_HAS_10BIT,
-             SCH_HAS_BP);
+    tb_set_mode_mask(MODES);
+    $display("START tb %s: seed %0d, SCH_HAS_10BIT %0d, SCH_HAS_BP %0d, modes 0x%02h", TEST, seed,
+             SCH_HAS_10BIT, SCH_HAS_BP, MODES);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     tb_reset_models();

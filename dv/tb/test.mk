@@ -11,27 +11,33 @@ TB_IMAGE_TOOL := dv/tests/cases/make_images.py
 # Set to 1 for the long runs as well
 TB_LONG ?= 0
 
+# Encoder modes the scoreboards expect, as a mask of the model's modes
+# (1 transform, 2 DPCM, 4 block prediction, 8 midpoint, 16 flat/two-color).
+# The encoder offers midpoint and flat/two-color so far. Set 31 once it
+# offers every mode, and every scenario without a mask of its own follows.
+TB_MODES ?= 24
+
 # =============================================================================
 # Test definitions
 # =============================================================================
 
-# $(call tb_sim,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+# $(call tb_sim,SCENARIO,BUILD,SEED,RANDOM_START_MODULE,MODES)
 tb_sim = $(call sim_cmd,$(TB_LIST),tb,$(3), \
-  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\",$(4))
+  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\" MODES=$(or $(5),$(TB_MODES)),$(4))
 
 # Every scenario runs twice: from unknown values, and with sch_top started
 # from a random two-state value drawn from a second seed.
-# $(call tb_test,NAME,SCENARIO,BUILD,SEED)
+# $(call tb_test,NAME,SCENARIO,BUILD,SEED[,MODES])
 define tb_test
 TB_TESTS += tb_$(1) tb_$(1)_rs
-TEST_tb_$(1)    = $$(call tb_sim,$(2),$(3),$(4))
-TEST_tb_$(1)_rs = $$(call tb_sim,$(2),$(3),$(4)0,sch_top)
+TEST_tb_$(1)    = $$(call tb_sim,$(2),$(3),$(4),,$(5))
+TEST_tb_$(1)_rs = $$(call tb_sim,$(2),$(3),$(4)0,sch_top,$(5))
 endef
 
-# $(call tb_test_once,NAME,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+# $(call tb_test_once,NAME,SCENARIO,BUILD,SEED,RANDOM_START_MODULE[,MODES])
 define tb_test_once
 TB_TESTS += tb_$(1)
-TEST_tb_$(1) = $$(call tb_sim,$(2),$(3),$(4),$(5))
+TEST_tb_$(1) = $$(call tb_sim,$(2),$(3),$(4),$(5),$(6))
 endef
 
 TB_TESTS :=
@@ -73,7 +79,7 @@ $(eval $(call tb_test,throughput_480,throughput_480,default,151))
 $(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
 
 # Expected to fail until the encoder offers every mode, so it runs once
-$(eval $(call tb_test_once,full_mask,full_mask,default,161,sch_top))
+$(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
 
 ifeq ($(TB_LONG),1)
 $(eval $(call tb_test_once,throughput_64_rs,throughput_64,default,1520,sch_top))
@@ -86,7 +92,7 @@ endif
 # Verilator builds and runs one scenario, ahead of coverage.
 TB_TESTS += tb_rate8_verilator
 TEST_tb_rate8_verilator = $(call verilator_cmd,$(TB_LIST),tb,171, \
-  $(PARAMETERS_default) TEST=\"rate8\" IMAGES=\"$(TB_IMAGES)\",tb_rate8)
+  $(PARAMETERS_default) TEST=\"rate8\" IMAGES=\"$(TB_IMAGES)\" MODES=$(TB_MODES),tb_rate8)
 
 # The tests join the set once the design list holds the top, and until then
 # make test says so.
