@@ -415,18 +415,66 @@ task automatic test_last_slice();
   list.push_back(cfg_make(1864, 6, 64, 6, 0, 8, 32'h0003_0000));
   list.push_back(cfg_make(248, 6, 64, 6, 0, 6, 32'h0004_0000));
   list.push_back(cfg_make(960, 8, 136, 4, 0, 8, 32'h0005_0000));
-  list.push_back(cfg_make(64, 2, 168, 2, 0, 6, 32'h0006_0000));
   run_geometries(list, "mixed");
 endtask
 
-// One slice per row, narrower than SLICE_W, in many slice rows
+// A frame narrower than its slices is an illegal configuration, refused at
+// SOF and at COMMIT, and a legal frame of one slice per row follows.
+task automatic wide_slice_refused(input tb_cfg_t cfg);
+  logic [31:0] status;
+  int          writes;
+  int          accepted;
+  tb_note($sformatf(
+          "frame %0dx%0d, slices %0dx%0d, %0d bpp",
+          cfg.frame_w,
+          cfg.frame_h,
+          cfg.slice_w,
+          cfg.slice_h,
+          cfg.bpp
+          ));
+  configure(cfg);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  expect_true($sformatf("model refuses SLICE_W %0d above FRAME_W %0d", cfg.slice_w, cfg.frame_w),
+              tb_cfg_legal() == 0);
+  clear_irq();
+  tb_axi_forget_writes();
+  writes   = tb_axi_stat(StatAw);
+  accepted = tb_src_accepted();
+  void'(tb_src_frame("mixed", 17, FaultNone, 0, 0, 1));
+  enable_encoder();
+  wait_irq(32'h1 << IrqCfgRefused, "CFG_REFUSED of a frame narrower than its slice", 100_000,
+           status);
+  waiting_for = "the refused frame to be dropped";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(200);
+  expect_true("the refused frame wrote nothing", tb_axi_stat(StatAw) == writes);
+  expect_true("the refused frame was taken and dropped",
+              tb_src_accepted() - accepted == cfg.frame_w * cfg.frame_h / 4);
+  read_irq(status);
+  void'(expect_equal("IRQ_STATUS after a refused frame", status, 32'h1 << IrqCfgRefused));
+  expect_register(RegEncFrames, enc_count);
+
+  // The same frame with slices as wide as the frame is legal.
+  cfg.slice_w = cfg.frame_w;
+  cfg.slice_h = min_slice_h(cfg.slice_w, cfg.bpp);
+  encode_decode(cfg, "mixed");
+
+  // A COMMIT of the wide slices is refused and leaves the committed set.
+  clear_irq();
+  apb_write(RegSliceSize, {4'h0, 12'(cfg.slice_h), 4'h0, 12'(cfg.frame_w + 8)});
+  wait_cycles(CfgCheckClocks);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  commit();
+  wait_cycles(CfgCheckClocks);
+  expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
+  decode(1);
+endtask
+
 task automatic test_wide_slice();
-  tb_cfg_t list[$];
-  list.push_back(cfg_make(64, 48, 232, 6, 0, 6, 32'h0000_0000));
-  list.push_back(cfg_make(64, 84, 232, 6, 0, 6, 32'h0001_0000));
-  list.push_back(cfg_make(64, 72, 1920, 2, 0, 8, 32'h0002_0000));
-  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(104, 48, 328, 2, 1, 10, 32'h0003_0000));
-  run_geometries(list, "mixed");
+  wide_slice_refused(cfg_make(64, 48, 232, 6, 0, 6, 32'h0000_0000));
+  wide_slice_refused(cfg_make(64, 72, 1920, 2, 0, 8, 32'h0002_0000));
+  wide_slice_refused(cfg_make(200, 12, 208, 6, 0, 8, 32'h0001_0000));
+  if (SCH_HAS_10BIT != 0) wide_slice_refused(cfg_make(104, 48, 328, 2, 1, 10, 32'h0003_0000));
 endtask
 
 // The smallest legal slices, then a refused geometry and a refused commit
@@ -869,7 +917,7 @@ task automatic test_partial_random();
   int      rows;
   for (int round = 0; round < 6; round++) begin
     full = cfg_make(8 * int'($urandom_range(16, 80)), 0, 64, 0, 0, 8, 32'h0050_0000);
-    full.slice_w = 8 * int'($urandom_range(8, 24));
+    full.slice_w = 8 * int'($urandom_range(8, full.frame_w < 192 ? full.frame_w / 8 : 24));
     full.slice_h = min_slice_h(full.slice_w, 8);
     columns = (full.frame_w + full.slice_w - 1) / full.slice_w;
     rows = int'($urandom_range(1, 4));
@@ -1248,7 +1296,7 @@ task automatic test_random();
     cfg.slice_w = 8 * int'($urandom_range(8, $urandom_range(1) != 0 ? 24 : 60));
     spr = int'($urandom_range(1, 1920 / cfg.slice_w < 30 ? 1920 / cfg.slice_w : 30));
     cfg.frame_w = (spr - 1) * cfg.slice_w + 8 * int'($urandom_range(1, cfg.slice_w / 8));
-    if (cfg.frame_w < 64) cfg.frame_w = 64;
+    if (spr == 1) cfg.frame_w = cfg.slice_w;
     cfg.slice_h = min_slice_h(cfg.slice_w, bpp) + 2 * int'($urandom_range(2));
     cfg.frame_h = cfg.slice_h *
         int'($urandom_range(1, 24 * 64 * 4 / (cfg.frame_w * cfg.slice_h) + 1));
