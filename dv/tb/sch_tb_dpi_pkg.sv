@@ -124,6 +124,8 @@ package sch_tb_dpi_pkg;
 
   import "DPI-C" function int tb_check_memory(input int id);
   import "DPI-C" function int tb_enc_pending();
+  import "DPI-C" function int tb_enc_last_headroom(input int id);
+  import "DPI-C" function int tb_cfg_forced_reserve();
   import "DPI-C" function int tb_mem_load(
     input string spec,
     input int seed,

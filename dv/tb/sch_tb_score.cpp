@@ -608,6 +608,8 @@ extern "C" int tb_cfg_legal() { return sch_config_legal(working_config(), nullpt
 
 extern "C" int tb_cfg_slice_bytes() { return sch_slice_bytes(working_config()); }
 
+extern "C" int tb_cfg_forced_reserve() { return sch_rf(working_config()); }
+
 extern "C" int tb_cfg_slices() {
   return sch_spr(working_config()) * sch_sr(working_config());
 }
@@ -697,6 +699,34 @@ extern "C" int tb_check_memory(int id) {
 
 // Frames whose encoder reconstruction is not yet complete
 extern "C" int tb_enc_pending() { return int(encode_queue.size()); }
+
+// Smallest budget any slice of frame id has left for its last block once
+// the tail reserve is set aside, B - T - U(NB - 1), from the model's costs
+extern "C" int tb_enc_last_headroom(int id) {
+  auto found = encode_frames.find(id);
+  if (found == encode_frames.end()) {
+    fail("no encoded frame %d to measure", id);
+    return -1;
+  }
+  const EncodeExpect& frame = *found->second;
+  const SchConfig& cfg = frame.cfg;
+  const int spr = sch_spr(cfg);
+  int least = sch_budget(cfg);
+  for (int slice = 0; slice < spr * sch_sr(cfg); ++slice) {
+    const int blocks = sch_nb(cfg, slice % spr);
+    int used = 0;
+    for (int n = 0; n + 1 < blocks; ++n) {
+      auto block = frame.blocks.find(block_key(slice, n));
+      if (block == frame.blocks.end()) {
+        fail("frame %d holds no block %d of slice %d", id, n, slice);
+        return -1;
+      }
+      used += block->second.bits;
+    }
+    least = std::min(least, sch_budget(cfg) - sch_tail(cfg) - used);
+  }
+  return least;
+}
 
 // Loads the model's encoding of an image straight into frame memory, as
 // memory filled by other means. Returns the set of modes used.

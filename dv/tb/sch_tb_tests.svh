@@ -544,6 +544,41 @@ task automatic test_content(input string images[$], input bit midpoint_rule);
   tb_require_midpoint(0);
 endtask
 
+// Noise that spends the budget, then a sharp edge in the last block of every
+// slice. Only transform, DPCM and block prediction can cost more than a
+// block's share, so the budget runs short only when the mode mask holds one.
+task automatic test_last_edge();
+  tb_cfg_t list     [$];
+  int      id;
+  int      headroom;
+  int      nearly;
+  list.push_back(cfg_make(256, 64, 128, 8, 0, 6, 32'h0000_0000));
+  list.push_back(cfg_make(256, 64, 128, 16, 0, 8, 32'h0001_0000));
+  list.push_back(cfg_make(200, 24, 64, 6, 0, 8, 32'h0002_0000));
+  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(256, 64, 96, 4, 1, 10, 32'h0003_0000));
+  foreach (list[index]) begin
+    list[index].qp_init = 0;
+    configure(list[index]);
+    encode($sformatf("lastedge:%0d:%0d", list[index].slice_w, list[index].slice_h), FaultNone, 0, 0,
+           id);
+    decode(1);
+    headroom = tb_enc_last_headroom(id);
+    nearly   = tb_cfg_forced_reserve() + 16 * list[index].bpp;
+    tb_note($sformatf(
+            "%0d bpp: at least %0d bits left for the last block of a slice, %0d or less is nearly spent",
+            list[index].bpp,
+            headroom,
+            nearly
+            ));
+    if ((MODES & (MaskTransform | MaskDpcm | MaskBp)) != 0)
+      expect_true(
+          $sformatf(
+          "the budget is nearly spent at the last block of a slice (%0d bits left)", headroom),
+          headroom <= nearly);
+    else tb_note("budget check not applied: the mode mask holds midpoint and flat/two-color only");
+  end
+endtask
+
 // =============================================================================
 // Framing errors
 // =============================================================================
@@ -1344,6 +1379,7 @@ task automatic run_test();
     test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b1);
     "noise": test_content('{"noise"}, 1'b1);
     "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
+    "last_edge": test_last_edge();
     "framing": test_framing();
     "enable": test_enable();
     "framing_random": test_framing_random();

@@ -146,6 +146,28 @@ Image make_image(const std::string& spec, int width, int height, int depth, uint
         image.at(x, y) = pixel;
       }
     }
+  } else if (spec.rfind("lastedge:", 0) == 0) {
+    // Noise of a tenth of full scale around mid-grey costs the predictive
+    // modes more than the block budget at low QP, so the slice runs short
+    // before its last block, which holds a black and white edge.
+    int slice_w = 0;
+    int slice_h = 0;
+    if (std::sscanf(spec.c_str(), "lastedge:%d:%d", &slice_w, &slice_h) != 2 || slice_w < 8 ||
+        slice_h < 2) {
+      fail("image %s names no slice size", spec.c_str());
+      return image;
+    }
+    const int middle = 1 << (depth - 1);
+    const int swing = top / 10;
+    auto sample = [&]() { return middle - swing + rng.below(2 * swing + 1); };
+    for (uint32_t& pixel : image.pixels) pixel = pack_rgb(sample(), sample(), sample());
+    for (int y0 = 0; y0 + slice_h <= height; y0 += slice_h)
+      for (int x0 = 0; x0 < width; x0 += slice_w) {
+        const int last_x = std::min(x0 + slice_w, width) - 8;
+        for (int y = y0 + slice_h - 2; y < y0 + slice_h; ++y)
+          for (int column = 0; column < 8; ++column)
+            image.at(last_x + column, y) = column < 4 ? 0 : pack_rgb(top, top, top);
+      }
   } else {
     fail("unknown image %s", spec.c_str());
   }
