@@ -1397,6 +1397,9 @@ task automatic run_test();
     "throughput_64":
     throughput(cfg_make(1920, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "throughput_flat": throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "flat");
+    "throughput_1912":
+    throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "ppm:gradients10");
+    "throughput_72": throughput(cfg_make(72, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
     "no10": test_no10();

@@ -78,6 +78,8 @@ $(eval $(call tb_test,nobp_rate8,rate8,nobp,142))
 $(eval $(call tb_test,nobp_bp_unsupported,bp_unsupported,nobp,143))
 $(eval $(call tb_test,throughput_480,throughput_480,default,151))
 $(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
+$(eval $(call tb_test,throughput_1912,throughput_1912,default,154))
+$(eval $(call tb_test,throughput_72,throughput_72,default,155))
 
 # Expected to fail until the encoder offers every mode, so it runs once
 $(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
