@@ -161,6 +161,16 @@ void check_output_frame(const Image& frame, uint64_t first_cycle, uint64_t last_
 // Stream models
 // -----------------------------------------------------------------------------
 
+// One complete output frame, with the clocks inside it that the panel was
+// ready and no beat came
+struct PanelFrame {
+  uint64_t first = 0;
+  uint64_t last = 0;
+  uint64_t starved = 0;
+};
+
+const std::vector<PanelFrame>& panel_log();
+
 void reset_source();
 void reset_panel();
 void reset_axi();

@@ -170,6 +170,195 @@ void read_beat_data(uint32_t address, uint32_t data[4], int& response) {
   }
 }
 
+// =============================================================================
+// Slice-row order of encoder writes and decoder reads
+// =============================================================================
+
+constexpr uint64_t kOpen = ~0ull;
+
+// A DEC_WAIT poll samples the bit a few clocks away from the edge it names.
+constexpr uint64_t kPollSlack = 4;
+
+// The datasheet names the row's completion as the end of a wait but gives no
+// latency, so the testbench allows this many clocks to the decoder's entry.
+constexpr uint64_t kWaitEndLimit = 32;
+
+struct Hold {
+  int row = 0;
+  uint64_t start = 0;
+  uint64_t complete = kOpen;
+  bool waited = false;
+  uint64_t first_seen = 0;
+  uint64_t entry = 0;
+};
+
+struct Entry {
+  int row;
+  uint64_t at;
+};
+
+struct WaitSeen {
+  uint64_t low;
+  uint64_t high;
+};
+
+struct RowMonitor {
+  bool on = false;
+  uint64_t since = 0;
+  uint32_t base = 0;
+  uint32_t row_bytes = 0;
+  int rows = 0;
+  uint32_t write_first = 0;  // bytes of a row that one frame writes
+  uint32_t write_size = 0;
+
+  std::vector<std::vector<bool>> written;
+  std::vector<uint32_t> written_count;
+  std::vector<int> writes_open;
+  std::vector<int> reads_open;
+  std::vector<int> hold;  // index of the row's open hold, -1 for none
+  std::vector<uint64_t> last_start;
+  std::vector<uint64_t> entered;
+  int current[2] = {-1, -1};  // the decoder's two latest rows, newest first
+
+  std::vector<Hold> holds;
+  std::vector<Entry> entries;
+  std::vector<WaitSeen> waits;
+};
+
+RowMonitor& row_monitor() {
+  static RowMonitor instance;
+  return instance;
+}
+
+// Rows that a byte range touches, or false when it lies outside the frame
+bool row_range(uint32_t address, uint32_t bytes, int& first, int& last) {
+  const RowMonitor& m = row_monitor();
+  const uint32_t offset = address - m.base;
+  const uint64_t frame = uint64_t(m.row_bytes) * uint64_t(m.rows);
+  if (!m.on || offset >= frame) return false;
+  first = int(offset / m.row_bytes);
+  last = int(std::min<uint64_t>(uint64_t(offset) + bytes - 1, frame - 1) / m.row_bytes);
+  return true;
+}
+
+void rows_write_address(uint32_t address, uint32_t bytes, uint64_t now) {
+  RowMonitor& m = row_monitor();
+  int first = 0;
+  int last = 0;
+  if (!row_range(address, bytes, first, last)) return;
+  for (int row = first; row <= last; ++row) {
+    ++m.writes_open[row];
+    if (m.hold[row] >= 0) continue;
+    count(kCheckAxi);
+    if (m.reads_open[row] > 0)
+      fail("slice row %d: the encoder starts it with a write at 0x%08x while %d decoder reads "
+           "of the row are open", row, address, m.reads_open[row]);
+    m.hold[row] = int(m.holds.size());
+    m.holds.push_back({row, now});
+    m.last_start[row] = now;
+  }
+}
+
+void rows_write_data(uint32_t address, int strobe) {
+  RowMonitor& m = row_monitor();
+  if (!m.on) return;
+  for (uint32_t byte = 0; byte < kBeatBytes; ++byte) {
+    if (!(strobe >> byte & 1)) continue;
+    const uint32_t offset = address + byte - m.base;
+    if (offset >= m.row_bytes * uint32_t(m.rows)) continue;
+    const int row = int(offset / m.row_bytes);
+    const uint32_t in_row = offset % m.row_bytes - m.write_first;
+    if (in_row >= m.write_size || m.written[row][in_row]) continue;
+    m.written[row][in_row] = true;
+    ++m.written_count[row];
+  }
+}
+
+// A row completes with the response that leaves every byte of its frame
+// written and acknowledged.
+void rows_write_response(uint32_t address, uint32_t bytes, uint64_t now) {
+  RowMonitor& m = row_monitor();
+  int first = 0;
+  int last = 0;
+  if (!row_range(address, bytes, first, last)) return;
+  for (int row = first; row <= last; ++row) {
+    if (m.writes_open[row] > 0) --m.writes_open[row];
+    if (m.hold[row] < 0 || m.writes_open[row] > 0 || m.written_count[row] < m.write_size) continue;
+    m.holds[size_t(m.hold[row])].complete = now;
+    m.hold[row] = -1;
+    m.written[row].assign(m.write_size, false);
+    m.written_count[row] = 0;
+  }
+}
+
+// A read of a held row breaks the order whichever side started first. A
+// read of a row the decoder is already in breaks it when the encoder has
+// started the row since the decoder entered.
+void rows_read_address(uint32_t address, uint32_t bytes, uint64_t now) {
+  RowMonitor& m = row_monitor();
+  int first = 0;
+  int last = 0;
+  if (!row_range(address, bytes, first, last)) return;
+  for (int row = first; row <= last; ++row) {
+    ++m.reads_open[row];
+    count(kCheckAxi);
+    if (m.hold[row] >= 0)
+      fail("slice row %d: decoder read at 0x%08x while the encoder has held the row since "
+           "cycle %llu", row, address,
+           static_cast<unsigned long long>(m.holds[size_t(m.hold[row])].start));
+    if (row == m.current[1]) std::swap(m.current[0], m.current[1]);
+    if (row != m.current[0]) {
+      m.entries.push_back({row, now});
+      m.entered[row] = now;
+      m.current[1] = m.current[0];
+      m.current[0] = row;
+    } else if (m.last_start[row] > m.entered[row]) {
+      fail("slice row %d: decoder read at 0x%08x in a row it entered at cycle %llu, which the "
+           "encoder started at cycle %llu", row, address,
+           static_cast<unsigned long long>(m.entered[row]),
+           static_cast<unsigned long long>(m.last_start[row]));
+    }
+  }
+}
+
+void rows_read_done(uint32_t address, uint32_t bytes) {
+  RowMonitor& m = row_monitor();
+  int first = 0;
+  int last = 0;
+  if (!row_range(address, bytes, first, last)) return;
+  for (int row = first; row <= last; ++row)
+    if (m.reads_open[row] > 0) --m.reads_open[row];
+}
+
+// A DEC_WAIT seen is put down to the first held row whose completion the
+// decoder waited for: a hold that overlaps the poll, and whose row the
+// decoder entered after it completed, with no other row entered after the
+// poll and before that entry.
+bool attribute_wait(const WaitSeen& wait) {
+  RowMonitor& m = row_monitor();
+  const uint64_t low = wait.low > kPollSlack ? wait.low - kPollSlack : 0;
+  const uint64_t high = wait.high + kPollSlack;
+  for (Hold& hold : m.holds) {
+    if (hold.start > high || (hold.complete != kOpen && hold.complete < low)) continue;
+    const Entry* entry = nullptr;
+    for (const Entry& candidate : m.entries)
+      if (candidate.row == hold.row && candidate.at >= hold.start) {
+        entry = &candidate;
+        break;
+      }
+    if (!entry || hold.complete == kOpen || entry->at < hold.complete) continue;
+    bool other = false;
+    for (const Entry& between : m.entries)
+      if (between.at > wait.high && between.at < entry->at && between.row != hold.row) other = true;
+    if (other) continue;
+    if (!hold.waited || wait.low < hold.first_seen) hold.first_seen = wait.low;
+    hold.waited = true;
+    hold.entry = entry->at;
+    return true;
+  }
+  return false;
+}
+
 }  // namespace
 
 uint64_t cycle() { return cycle_count; }
@@ -183,6 +372,7 @@ void reset_axi() {
   s.reads_open = 0;
   s.aw_ready = s.w_ready = s.b_valid = s.ar_ready = s.r_valid = s.r_last = false;
   s.last_response = s.last_read = 0;
+  row_monitor().on = false;
 }
 
 // Memory as the decoder sees it, with poisoned beats replaced
@@ -239,6 +429,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       check_address("AW", aw_id, kWriteId, burst.address, aw_length, aw_size, aw_burst,
                     s.writes_open);
       const uint32_t bytes = uint32_t(aw_length + 1) * kBeatBytes;
+      rows_write_address(burst.address, bytes, now);
       if (!in_spans(s.write_spans, burst.address, bytes))
         fail("AXI AW: burst at 0x%08x of %u bytes lies outside every slice region the "
              "encoder may write", burst.address, bytes);
@@ -252,6 +443,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       for (int byte = 0; byte < kBeatBytes; ++byte)
         if (w_strobe >> byte & 1)
           memory().write(base + uint32_t(byte), uint8_t(w_data[byte / 4] >> (8 * (byte % 4))));
+      rows_write_data(base, w_strobe);
       ++s.w_beats;
       count(kCheckAxi);
       const bool last = burst.beat == burst.length;
@@ -275,7 +467,9 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
 
     // Write response
     if (s.b_valid && b_ready) {
-      if (s.responses.front().response != kOkay) ++s.b_errors;
+      const Burst& done = s.responses.front();
+      rows_write_response(done.address, uint32_t(done.length + 1) * kBeatBytes, now);
+      if (done.response != kOkay) ++s.b_errors;
       s.responses.pop_front();
       --s.writes_open;
       s.b_valid = false;
@@ -296,6 +490,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       check_address("AR", ar_id, kReadId, burst.address, ar_length, ar_size, ar_burst,
                     s.reads_open);
       const uint32_t bytes = uint32_t(ar_length + 1) * kBeatBytes;
+      rows_read_address(burst.address, bytes, now);
       if (s.check_reads && !in_spans(s.read_spans, burst.address, bytes))
         fail("AXI AR: burst at 0x%08x of %u bytes lies outside the slice regions of every "
              "expected decoded frame", burst.address, bytes);
@@ -308,6 +503,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       if (s.r_response != kOkay) ++s.r_errors;
       ++burst.beat;
       if (burst.beat > burst.length) {
+        rows_read_done(burst.address, uint32_t(burst.length + 1) * kBeatBytes);
         s.reads.pop_front();
         --s.reads_open;
       }
@@ -402,3 +598,101 @@ extern "C" int tb_axi_stat(int which) {
 }
 
 extern "C" int tb_cycle() { return int(cycle_count); }
+
+// =============================================================================
+// Slice-row monitor
+// =============================================================================
+
+// Starts watching the order of writes and reads per slice row of the working
+// configuration, with the rows that its frames write, or stops with on 0.
+// The decoder's rows are told apart by their order, which needs three rows.
+extern "C" void tb_rows_watch(int on) {
+  RowMonitor& m = row_monitor();
+  m = RowMonitor();
+  if (!on) return;
+  const SchConfig& cfg = working_config();
+  const int spr = sch_spr(cfg);
+  const uint32_t slice_bytes = uint32_t(sch_slice_bytes(cfg));
+  m.rows = sch_sr(cfg);
+  if (m.rows < 3) {
+    fail("the slice-row monitor needs three slice rows or more, %s has %d", describe(cfg).c_str(),
+         m.rows);
+    return;
+  }
+  m.on = true;
+  m.since = cycle_count;
+  m.base = cfg.fm_base;
+  m.row_bytes = uint32_t(spr) * slice_bytes;
+  m.write_first = cfg.partial ? uint32_t(cfg.win_col0) * slice_bytes : 0;
+  m.write_size = cfg.partial ? uint32_t(cfg.win_col1 - cfg.win_col0 + 1) * slice_bytes : m.row_bytes;
+  m.written.assign(size_t(m.rows), std::vector<bool>(m.write_size, false));
+  m.written_count.assign(size_t(m.rows), 0);
+  m.writes_open.assign(size_t(m.rows), 0);
+  m.reads_open.assign(size_t(m.rows), 0);
+  m.hold.assign(size_t(m.rows), -1);
+  m.last_start.assign(size_t(m.rows), 0);
+  m.entered.assign(size_t(m.rows), 0);
+}
+
+// DEC_WAIT was set at some clock after low and read set at high.
+extern "C" void tb_rows_wait(int low, int high) {
+  row_monitor().waits.push_back({uint64_t(unsigned(low)), uint64_t(unsigned(high))});
+}
+
+// Puts every DEC_WAIT seen down to a held row, checks that each wait ended
+// with its row's completion, and that every output frame that stalled had a
+// DEC_WAIT in it or since the frame before. Returns the rows waited at.
+extern "C" int tb_rows_check() {
+  RowMonitor& m = row_monitor();
+  if (!m.on) {
+    fail("the slice-row monitor is not watching");
+    return 0;
+  }
+  for (const WaitSeen& wait : m.waits) {
+    count(kCheckAxi);
+    if (!attribute_wait(wait))
+      fail("DEC_WAIT set between cycles %llu and %llu, when the decoder's next row was not one "
+           "that the encoder held", static_cast<unsigned long long>(wait.low),
+           static_cast<unsigned long long>(wait.high));
+  }
+
+  int waited = 0;
+  for (const Hold& hold : m.holds) {
+    if (!hold.waited) continue;
+    ++waited;
+    const uint64_t late = hold.entry - hold.complete;
+    note("slice row %d: held from cycle %llu to %llu, DEC_WAIT seen from cycle %llu, decoder "
+         "entered at cycle %llu, %llu clocks after the row completed and %llu after the first "
+         "DEC_WAIT", hold.row, static_cast<unsigned long long>(hold.start),
+         static_cast<unsigned long long>(hold.complete),
+         static_cast<unsigned long long>(hold.first_seen),
+         static_cast<unsigned long long>(hold.entry), static_cast<unsigned long long>(late),
+         static_cast<unsigned long long>(hold.entry - hold.first_seen));
+    count(kCheckAxi);
+    if (late > kWaitEndLimit)
+      fail("slice row %d: the decoder entered it %llu clocks after it completed, more than %llu",
+           hold.row, static_cast<unsigned long long>(late),
+           static_cast<unsigned long long>(kWaitEndLimit));
+  }
+
+  uint64_t previous = m.since;
+  for (const PanelFrame& frame : panel_log()) {
+    if (frame.first < m.since) continue;
+    count(kCheckStream);
+    if (frame.starved > 0) {
+      bool seen = false;
+      for (const WaitSeen& wait : m.waits)
+        if (wait.high >= previous && wait.low <= frame.last) seen = true;
+      if (!seen)
+        fail("output frame from cycle %llu to %llu missed %llu clocks with no DEC_WAIT in it or "
+             "since the frame before", static_cast<unsigned long long>(frame.first),
+             static_cast<unsigned long long>(frame.last),
+             static_cast<unsigned long long>(frame.starved));
+    }
+    previous = frame.last;
+  }
+  note("slice-row monitor: %zu rows started by the encoder, %zu rows entered by the decoder, "
+       "%zu DEC_WAIT polls seen set, %d rows waited at",
+       m.holds.size(), m.entries.size(), m.waits.size(), waited);
+  return waited;
+}

@@ -173,6 +173,12 @@ package sch_tb_dpi_pkg;
   import "DPI-C" function void tb_axi_forget_writes();
   import "DPI-C" function int tb_axi_stat(input int which);
   import "DPI-C" function int tb_cycle();
+  import "DPI-C" function void tb_rows_watch(input int on);
+  import "DPI-C" function void tb_rows_wait(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function int tb_rows_check();
 
   // ---------------------------------------------------------------------------
   // Reset and report

@@ -1146,48 +1146,146 @@ task automatic test_concurrent();
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
 endtask
 
-// The decoder runs frame after frame while a new full frame arrives with
-// input gaps, so it laps the encoder and must wait at a slice row that is
-// still being written.
-task automatic test_dec_wait();
-  tb_cfg_t        cfg;
-  logic    [31:0] status;
-  logic    [31:0] want;
-  int             id;
-  int             start;
-  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0011_0000);
-  configure(cfg);
-  encode_image("ppm:testsrc");
+// =============================================================================
+// Decoder waits at slice rows the encoder holds
+// =============================================================================
 
-  // Decoder back to back on the committed frame
-  tb_panel_timing(0, 0, 0);
+int dec_wait_clear_since = 0;
+
+// Reads IRQ_STATUS. A DEC_WAIT that is set goes to the slice-row monitor
+// with the clocks since the bit last read clear, and is cleared.
+task automatic poll_dec_wait(output logic [31:0] status);
+  int seen;
+  read_irq(status);
+  seen = tb_cycle();
+  if (status[IrqDecWait]) begin
+    tb_rows_wait(dec_wait_clear_since, seen);
+    clear_irq(32'h1 << IrqDecWait);
+    dec_wait_clear_since = tb_cycle();
+  end else begin
+    dec_wait_clear_since = seen;
+  end
+endtask
+
+// Starts the decoder back to back on the committed frame and the monitor.
+task automatic start_watched_decoder();
+  int start;
   void'(tb_dec_expect(1));
   clear_irq();
+  tb_rows_watch(1);
+  dec_wait_clear_since = tb_cycle();
   start = tb_panel_frames();
-  set_ctrl(1'b1, 1'b1, 1'b0);
+  set_ctrl(1'b1, 1'b1, ctrl_value[CtrlPartial]);
   wait_panel_frames(start + 1, "the first decoded frame");
+endtask
 
-  // New frame in the same format set, taken slowly
-  tb_src_gaps(70);
-  id = tb_src_frame("ppm:zoneplate", 41, FaultNone, 0, 0, 0);
-  void'(tb_dec_expect_frame(id, 0));
-  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the frame the decoder laps", enc_limit, status);
+// Polls DEC_WAIT until ENC_DONE of frame id and two decoded frames after it,
+// then stops the decoder and returns the rows it waited at.
+task automatic finish_watched_decoder(input int id, output int waited);
+  logic [31:0] status;
+  int          start;
+  waiting_for = $sformatf("ENC_DONE of frame %0d", id);
+  do poll_dec_wait(status); while (!status[IrqEncDone]);
   check_encoded(id);
-  tb_src_gaps(0);
   start = tb_panel_frames();
-  wait_panel_frames(start + 2, "two frames after the encode");
-  set_ctrl(1'b1, 1'b0, 1'b0);
-  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  waiting_for = "two frames after the encode";
+  while (tb_panel_frames() < start + 2) poll_dec_wait(status);
+  set_ctrl(1'b1, 1'b0, ctrl_value[CtrlPartial]);
+  waiting_for = "DEC_BUSY to clear";
+  do begin
+    poll_dec_wait(status);
+    apb_read(RegStatus, status);
+  end while (status[StatusDecBusy]);
+  poll_dec_wait(status);
+  waited = tb_rows_check();
+  tb_rows_watch(0);
   expect_true("the last decoded frame shows the new frame", tb_dec_last_newest() == 1);
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
   expect_register(RegStatus, 32'h0,
                   (32'h1 << StatusEncBusy) | (32'h1 << StatusDecBusy) | (32'h1 << StatusFmtHold));
-
-  // Both directions done, the wait seen and no error event
   read_irq(status);
-  expect_true($sformatf("DEC_WAIT is set (IRQ_STATUS 0x%08h)", status), status[IrqDecWait]);
-  want = (32'h1 << IrqEncDone) | (32'h1 << IrqDecDone) | (32'h1 << IrqDecWait);
-  void'(expect_equal("IRQ_STATUS after the lapped frame", status, want));
+  void'(expect_equal(
+      "IRQ_STATUS after the decoder stopped", status, (32'h1 << IrqEncDone) | (32'h1 << IrqDecDone)
+  ));
+endtask
+
+// The decoder runs frame after frame while new frames are written. Every
+// read must keep the slice-row order, every DEC_WAIT must name a row the
+// encoder held and end with its completion, and every output stall must
+// come with a DEC_WAIT.
+task automatic test_dec_wait();
+  tb_cfg_t        cfg;
+  tb_cfg_t        window;
+  logic    [31:0] status;
+  int             id;
+  int             waited;
+  int             start;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0011_0000);
+  configure(cfg);
+  encode_image("ppm:testsrc");
+  tb_panel_timing(0, 0, 0);
+
+  // A full frame taken slowly, which the decoder laps
+  tb_note("a full frame with 70 % input gaps");
+  start_watched_decoder();
+  tb_src_gaps(70);
+  id = tb_src_frame("ppm:zoneplate", 41, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  expect_true($sformatf("the decoder waited at a slice row (%0d rows)", waited), waited > 0);
+
+  // A full frame at full speed with output gaps, so the encoder meets rows
+  // the decoder is in
+  tb_note("a full frame without input gaps and 30 % output gaps");
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 30);
+  start_watched_decoder();
+  id = tb_src_frame("ppm:drawtext", 42, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  tb_panel_timing(0, 0, 0);
+
+  // One slice of slice row 1, taken slowly from slice row 2 of a decoded
+  // frame on, so the next frame reaches row 1 while the encoder holds it. The
+  // other slice of that row is read only after the window completes, and no
+  // other row is waited at.
+  tb_note("a one-slice window in slice row 1 with 85 % input gaps");
+  window = cfg;
+  window.partial = 1'b1;
+  window.col0 = 1;
+  window.col1 = 1;
+  window.row0 = 1;
+  window.row1 = 1;
+  configure(window);
+  start_watched_decoder();
+  waiting_for = "slice row 2 of a decoded frame";
+  while (tb_panel_busy()) @(posedge clk);
+  while (!tb_panel_busy()) @(posedge clk);
+  wait_cycles(cfg.frame_w / 4 * 5 * cfg.slice_h / 2);
+  tb_src_gaps(85);
+  id = tb_src_frame("ppm:lines", 43, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  expect_true($sformatf("the decoder waited at the window's row (%0d rows)", waited), waited > 0);
+  tb_src_gaps(0);
+
+  // The decoder alone never waits and never stalls.
+  tb_note("the decoder alone");
+  window.partial = 1'b0;
+  configure(window);
+  void'(tb_dec_expect(1));
+  clear_irq();
+  tb_rows_watch(1);
+  dec_wait_clear_since = tb_cycle();
+  start = tb_panel_frames();
+  set_ctrl(1'b0, 1'b1, 1'b0);
+  waiting_for = "two frames of the decoder alone";
+  while (tb_panel_frames() < start + 2) poll_dec_wait(status);
+  set_ctrl(1'b0, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("no DEC_WAIT without the encoder", tb_rows_check() == 0);
+  tb_rows_watch(0);
+  expect_register(RegIrqStatus, 32'h1 << IrqDecDone);
 endtask
 
 // =============================================================================

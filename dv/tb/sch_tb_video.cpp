@@ -411,9 +411,11 @@ struct Panel {
   int width_beats = 0;
   int lines = 0;
   uint64_t first_cycle = 0;
+  uint64_t frame_starved = 0;
   bool warned = false;
   uint64_t frames = 0;
   uint64_t beats = 0;
+  std::vector<PanelFrame> log;
 
   // Clocks inside a frame with ready high and no beat, and the longest run
   uint64_t starved = 0;
@@ -458,6 +460,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     p.width_beats = 0;
     p.lines = 0;
     p.first_cycle = cycle();
+    p.frame_starved = 0;
     p.warned = false;
   } else if (!p.in_frame) {
     if (!p.warned) fail("panel: beat without SOF outside a frame");
@@ -489,6 +492,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     frame.height = p.lines;
     frame.pixels = p.pixels;
     check_output_frame(frame, p.first_cycle, cycle());
+    p.log.push_back({p.first_cycle, cycle(), p.frame_starved});
     ++p.frames;
     p.in_frame = false;
     p.blank = p.frame_blank;
@@ -499,6 +503,8 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
 }
 
 }  // namespace
+
+const std::vector<PanelFrame>& panel_log() { return panel().log; }
 
 void reset_panel() {
   Panel& p = panel();
@@ -515,6 +521,7 @@ extern "C" void tb_panel_tick(svBit reset, svBit valid, const svBitVecVal* data,
   Panel& p = panel();
   if (!reset && !valid && p.ready && p.in_frame) {
     ++p.starved;
+    ++p.frame_starved;
     if (p.run++ == 0) ++p.starves;
     if (p.run > p.longest) {
       p.longest = p.run;
