@@ -112,6 +112,10 @@ struct Slave {
   std::vector<Span> read_spans;
   bool check_reads = false;
 
+  // first addresses since the last reset, -1 for none
+  int64_t first_aw = -1;
+  int64_t first_ar = -1;
+
   // statistics
   uint64_t aw_count = 0;
   uint64_t ar_count = 0;
@@ -372,6 +376,7 @@ void reset_axi() {
   s.reads_open = 0;
   s.aw_ready = s.w_ready = s.b_valid = s.ar_ready = s.r_valid = s.r_last = false;
   s.last_response = s.last_read = 0;
+  s.first_aw = s.first_ar = -1;
   row_monitor().on = false;
 }
 
@@ -423,6 +428,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       burst.address = uint32_t(aw_address);
       burst.length = aw_length;
       s.writes.push_back(burst);
+      if (s.first_aw < 0) s.first_aw = burst.address;
       ++s.writes_open;
       ++s.aw_count;
       s.most_writes = std::max(s.most_writes, s.writes_open);
@@ -484,6 +490,7 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       burst.ready = std::max(s.last_read, now + uint64_t(s.latency + extra));
       s.last_read = burst.ready;
       s.reads.push_back(burst);
+      if (s.first_ar < 0) s.first_ar = burst.address;
       ++s.reads_open;
       ++s.ar_count;
       s.most_reads = std::max(s.most_reads, s.reads_open);
@@ -595,6 +602,14 @@ extern "C" int tb_axi_stat(int which) {
     case 10: return int(s.write_errors.size());
     default: return -1;
   }
+}
+
+// Address of the first write (which 0) or read (which 1) burst since the
+// last reset. Returns 0 when no such burst has been taken.
+extern "C" int tb_axi_first(int which, int* address) {
+  const int64_t first = which == 0 ? slave().first_aw : slave().first_ar;
+  *address = first < 0 ? 0 : int(uint32_t(first));
+  return first < 0 ? 0 : 1;
 }
 
 extern "C" int tb_cycle() { return int(cycle_count); }

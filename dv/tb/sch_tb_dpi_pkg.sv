@@ -172,6 +172,10 @@ package sch_tb_dpi_pkg;
   import "DPI-C" function void tb_axi_unpoison_all();
   import "DPI-C" function void tb_axi_forget_writes();
   import "DPI-C" function int tb_axi_stat(input int which);
+  import "DPI-C" function int tb_axi_first(
+    input  int which,
+    output int address
+  );
   import "DPI-C" function int tb_cycle();
   import "DPI-C" function void tb_rows_watch(input int on);
   import "DPI-C" function void tb_rows_wait(

@@ -857,6 +857,35 @@ endtask
 // Reset in traffic
 // =============================================================================
 
+// Resets the block and the models, with an APB read of ID and a stream beat
+// already offered in the first clock after reset. The beat is left over, so
+// the next frame raises IN_DROP.
+task automatic reset_with_access();
+  rst_n <= 1'b0;
+  wait_cycles(3);
+  tb_reset_models();
+  ctrl_value = '0;
+  enc_count  = 0;
+  dec_base   = tb_panel_frames();
+  tb_src_junk(1, 5);
+  psel    <= 1'b1;
+  penable <= 1'b0;
+  pwrite  <= 1'b0;
+  paddr   <= RegId;
+  pstrb   <= 4'h0;
+  @(posedge clk);
+  rst_n   <= 1'b1;
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_true("pready is high in the first clock after reset", pready === 1'b1);
+  void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
+  expect_true("pslverr is low for ID", pslverr === 1'b0);
+  expect_true("a beat is offered in the first clock after reset", s_axis_tvalid === 1'b1);
+  expect_true("s_axis_tready is low while the encoder is disabled", s_axis_tready === 1'b0);
+  psel    <= 1'b0;
+  penable <= 1'b0;
+endtask
+
 task automatic test_reset();
   tb_cfg_t        cfg;
   logic    [31:0] data;
@@ -884,29 +913,7 @@ task automatic test_reset();
   waiting_for = "the decoder to be inside a frame";
   while (!tb_panel_busy()) @(posedge clk);
   wait_cycles(300);
-  rst_n <= 1'b0;
-  wait_cycles(3);
-  tb_reset_models();
-  ctrl_value = '0;
-  enc_count  = 0;
-  dec_base   = tb_panel_frames();
-  tb_src_junk(1, 5);
-  psel    <= 1'b1;
-  penable <= 1'b0;
-  pwrite  <= 1'b0;
-  paddr   <= RegId;
-  pstrb   <= 4'h0;
-  @(posedge clk);
-  rst_n   <= 1'b1;
-  penable <= 1'b1;
-  @(posedge clk);
-  expect_true("pready is high in the first clock after reset", pready === 1'b1);
-  void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
-  expect_true("pslverr is low for ID", pslverr === 1'b0);
-  expect_true("a beat is offered in the first clock after reset", s_axis_tvalid === 1'b1);
-  expect_true("s_axis_tready is low while the encoder is disabled", s_axis_tready === 1'b0);
-  psel    <= 1'b0;
-  penable <= 1'b0;
+  reset_with_access();
   check_reset_values();
 
   // The beat left over is dropped as input before SOF, and work resumes.
@@ -920,6 +927,79 @@ task automatic test_reset();
       (32'h1 << IrqEncDone) | (32'h1 << IrqInDrop)
   ));
   decode(2);
+endtask
+
+// Resets with the decoder inside a frame, in turn with the encoder writing
+// the next frame and alone, at the start, middle and end of the frame. After
+// each, the first read must lie in slice row 0 and every burst must be whole,
+// and the next frames through both directions must be right. With
+// decode_left, memory as the reset left it is decoded first, which holds a
+// slice cut in mid-write whenever the encoder was busy.
+task automatic test_dec_reset(input bit decode_left);
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  int             id;
+  int             beats;
+  int             point;
+  int             first;
+  int             row_bytes;
+  bit             encoding;
+  cfg   = cfg_make(256, 64, 128, 8, 0, 8, 32'h0012_0000);
+  beats = cfg.frame_w * cfg.frame_h / 4;
+  configure(cfg);
+  row_bytes = tb_cfg_slice_bytes() * cfg.frame_w / cfg.slice_w;
+  for (int round = 0; round < 6; round++) begin
+    encoding = round % 2 == 0;
+    case (round / 2)
+      0: point = int'($urandom_range(1, beats / 8));
+      1: point = int'($urandom_range(beats / 3, 2 * beats / 3));
+      default: point = int'($urandom_range(7 * beats / 8, beats - 2));
+    endcase
+    configure(cfg);
+    encode_image("ppm:testsrc");
+    void'(tb_dec_expect(1));
+    if (encoding) begin
+      tb_src_gaps(50);
+      id = tb_src_frame("ppm:glyphs", int'($urandom()), FaultNone, 0, 0, 0);
+      void'(tb_dec_expect_frame(id, 0));
+    end
+    set_ctrl(encoding, 1'b1, 1'b0);
+    waiting_for = "the decoder's frame";
+    while (!tb_panel_busy()) @(posedge clk);
+    wait_cycles(point);
+    apb_read(RegStatus, status);
+    tb_note($sformatf(
+            "reset %0d clocks into a decoded frame, %s, STATUS 0x%08h",
+            point + 3,
+            encoding ? "the encoder busy" : "the decoder alone",
+            status
+            ));
+    expect_true("the decoder is inside a frame at the reset", tb_panel_busy() == 1);
+    void'(expect_equal(
+        "ENC_BUSY and DEC_BUSY at the reset", status & 32'h3, {30'h0, 1'b1, encoding}
+    ));
+    tb_src_gaps(0);
+    reset_with_access();
+    check_reset_values();
+
+    // The first frame after reset, from memory as the reset left it or from
+    // a new frame
+    configure(cfg);
+    if (decode_left || !encoding) begin
+      commit();
+      decode(1);
+    end else begin
+      encode_decode(cfg, "ppm:lines");
+    end
+    expect_true("a read burst was taken after reset", tb_axi_first(StatAr, first) == 1);
+    expect_true($sformatf("the first read after reset, at 0x%08h, lies in slice row 0", first),
+                32'(first) - cfg.fm_base < 32'(row_bytes));
+    expect_true("every read burst is whole", tb_axi_stat(StatReadsOpen) == 0);
+
+    encode_decode(cfg, "ppm:drawtext");
+    expect_true("a write burst was taken after reset", tb_axi_first(StatAw, first) == 1);
+    expect_true("every write burst is answered", tb_axi_stat(StatWritesOpen) == 0);
+  end
 endtask
 
 // Resets at random times while both directions run, each followed by a
@@ -1484,6 +1564,8 @@ task automatic run_test();
     "axi_errors": test_axi_errors();
     "gaps": test_gaps();
     "reset": test_reset();
+    "dec_reset": test_dec_reset(1'b0);
+    "dec_reset_left": test_dec_reset(1'b1);
     "partial": test_partial();
     "partial_random": test_partial_random();
     "reset_random": test_reset_random();
