@@ -131,6 +131,12 @@ package sch_tb_dpi_pkg;
     input int seed,
     input int mask
   );
+  import "DPI-C" function int tb_mem_corrupt(
+    input int kind,
+    input int amount,
+    input int seed,
+    input int components
+  );
   import "DPI-C" function int tb_dec_expect(input int clear);
   import "DPI-C" function int tb_dec_expect_frame(
     input int id,

@@ -517,6 +517,20 @@ const std::vector<std::shared_ptr<DecodeExpect>>& decode_candidates() { return c
 void check_output_frame(const Image& frame, uint64_t first_cycle, uint64_t last_cycle) {
   last_frame_first = first_cycle;
   last_frame_last = last_cycle;
+
+  // In 8-bit mode the two upper bits of every field are zero.
+  for (const auto& candidate : candidates)
+    if (candidate->cfg.frame_w == frame.width && candidate->cfg.frame_h == frame.height) {
+      const uint32_t mask = sample_mask(candidate->cfg.depth);
+      size_t outside = 0;
+      for (uint32_t pixel : frame.pixels)
+        if (pixel & ~mask) ++outside;
+      if (outside)
+        fail("decoded frame of %dx%d: %zu pixels out of the %d-bit range", frame.width,
+             frame.height, outside, candidate->cfg.depth);
+      break;
+    }
+
   bool newest = false;
   for (int group = 0; group < next_group; ++group) {
     bool dims = false;
@@ -743,6 +757,108 @@ extern "C" int tb_mem_load(const char* spec, int seed, int mask) {
   int modes = 0;
   for (const BlockInfo& info : blocks) modes |= 1 << info.mode;
   return modes;
+}
+
+// Corrupts the slice data, bytes 0 to B/8 - 1 of each slice, of the working
+// configuration's frame in memory. Kind 0 flips amount bits, kind 1 writes a
+// run of random bytes into each of amount slices, kind 2 zeroes each of
+// amount slices from a random slot that holds data to its end, kind 3 fills
+// amount slices with random bytes, and kind 4 zeroes slot 0 of one slice and
+// sets the rest of its data to ones, which overruns. With components set,
+// only the slots that the model's slot model gives to Y, Co and Cg in the
+// clean frame are touched, so the block lengths of midpoint and
+// flat/two-color blocks stay as they were. Returns the bytes changed.
+extern "C" int tb_mem_corrupt(int kind, int amount, int seed, int components) {
+  const SchConfig cfg = working_config();
+  const int slices = sch_spr(cfg) * sch_sr(cfg);
+  const uint32_t slice_bytes = uint32_t(sch_slice_bytes(cfg));
+  const int data_bytes = sch_budget(cfg) / 8;
+  const size_t size = size_t(slices) * slice_bytes;
+  std::vector<uint8_t> mem = memory().snapshot(cfg.fm_base, size);
+  const std::vector<uint8_t> clean = mem;
+  Random random(uint64_t(seed) ^ 0xC0DEull);
+
+  // Bytes that may change, per slice
+  std::vector<std::vector<int>> targets{size_t(slices)};
+  std::vector<BlockInfo> blocks;
+  if (components) {
+    std::vector<uint32_t> rgb;
+    bool overrun = false;
+    sch_decode(cfg, mem, rgb, &blocks, &overrun);
+    if (overrun) fail("the clean frame to corrupt already overruns in the model");
+  }
+  for (int slice = 0; slice < slices; ++slice) {
+    std::vector<int>& bytes = targets[size_t(slice)];
+    if (!components) {
+      for (int byte = 0; byte < data_bytes; ++byte) bytes.push_back(byte);
+      continue;
+    }
+    std::vector<BlockInfo> own;
+    for (const BlockInfo& info : blocks)
+      if (info.slice == slice) own.push_back(info);
+    std::sort(own.begin(), own.end(),
+              [](const BlockInfo& a, const BlockInfo& b) { return a.n < b.n; });
+    SchSlotTrace trace;
+    sch_slot_model(cfg, own, &trace);
+    for (size_t slot = 0; slot < trace.owner.size(); ++slot)
+      if (trace.owner[slot] >= 1)
+        for (int byte = 0; byte < 6; ++byte) bytes.push_back(int(6 * slot) + byte);
+  }
+
+  auto write_random = [&](int slice, size_t from, size_t to) {
+    const std::vector<int>& bytes = targets[size_t(slice)];
+    for (size_t index = from; index < to && index < bytes.size(); ++index)
+      mem[size_t(slice) * slice_bytes + size_t(bytes[index])] = uint8_t(random.below(256));
+  };
+  switch (kind) {
+    case 0:
+      for (int flip = 0; flip < amount; ++flip) {
+        const int slice = random.below(slices);
+        const std::vector<int>& bytes = targets[size_t(slice)];
+        if (bytes.empty()) continue;
+        const int byte = bytes[size_t(random.below(int(bytes.size())))];
+        mem[size_t(slice) * slice_bytes + size_t(byte)] ^= uint8_t(1u << random.below(8));
+      }
+      break;
+    case 1:
+      for (int round = 0; round < amount; ++round) {
+        const int slice = random.below(slices);
+        const size_t from = size_t(random.below(int(targets[size_t(slice)].size())));
+        write_random(slice, from, from + 1 + size_t(random.below(64)));
+      }
+      break;
+    case 2:
+      for (int round = 0; round < amount; ++round) {
+        const int slice = random.below(slices);
+        const size_t at = size_t(slice) * slice_bytes;
+        std::vector<int> filled;
+        for (int byte : targets[size_t(slice)])
+          if (mem[at + size_t(byte)] != 0) filled.push_back(byte);
+        if (filled.empty()) continue;
+        const int pick = filled[size_t(random.below(int(filled.size())))];
+        for (int byte : targets[size_t(slice)])
+          if (byte >= pick - pick % 6) mem[at + size_t(byte)] = 0;
+      }
+      break;
+    case 3:
+      for (int round = 0; round < amount; ++round) {
+        const int slice = random.below(slices);
+        write_random(slice, 0, targets[size_t(slice)].size());
+      }
+      break;
+    default: {
+      // Slot 0 is the header's, so the first blocks read as transform, and
+      // every component group is then an escape code.
+      const size_t at = size_t(random.below(slices)) * slice_bytes;
+      for (int byte = 0; byte < data_bytes; ++byte) mem[at + size_t(byte)] = byte < 6 ? 0 : 0xFF;
+    }
+  }
+
+  int changed = 0;
+  for (size_t index = 0; index < size; ++index)
+    if (mem[index] != clean[index]) ++changed;
+  memory().load(cfg.fm_base, mem);
+  return changed;
 }
 
 // Adds the model's decoding of frame memory, as the decoder will read it

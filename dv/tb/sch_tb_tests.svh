@@ -1439,6 +1439,63 @@ task automatic test_decode_full();
                   MaskTransform | MaskDpcm);
 endtask
 
+// Frames of midpoint and flat/two-color blocks, corrupted in memory, each
+// decoded against the model's decoding of the same image and followed by the
+// clean frame. With anywhere clear only the Y, Co and Cg slots are touched,
+// which leaves every block's mode and length as it was. With anywhere set the
+// header slots are hit too, and one case fills a slice with escape codes,
+// so PARSE_OVERRUN must be raised at least once.
+task automatic test_corrupt(input bit anywhere);
+  tb_cfg_t        list     [$];
+  string          kinds    [5];
+  logic    [31:0] status;
+  int             flags;
+  int             overruns;
+  int             changed;
+  int             seed;
+  kinds = '{
+      "bit flips",
+      "runs of random bytes",
+      "substreams cut at a slot",
+      "slices of random bytes",
+      "a slice of ones after a zero header slot"
+  };
+  list.push_back(cfg_make(256, 64, 128, 16, 0, 8, 32'h0013_0000));
+  list.push_back(cfg_make(256, 64, 128, 8, 0, 6, 32'h0014_0000));
+  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(256, 64, 96, 4, 1, 10, 32'h0015_0000));
+  overruns = 0;
+  foreach (list[index]) begin
+    configure(list[index]);
+    commit();
+    for (int kind = 0; kind < (anywhere ? 5 : 4); kind++) begin
+      seed = int'($urandom());
+      void'(tb_mem_load("ppm:testsrc", seed, MaskMidpoint | MaskFlat));
+      changed = tb_mem_corrupt(kind, kind == 0 ? 40 : 3, seed, !anywhere);
+      flags   = tb_dec_expect(1);
+      overruns += flags & 1;
+      tb_note($sformatf(
+              "%0d bpp: %s, %0d bytes changed, model overrun %0d",
+              list[index].bpp,
+              kinds[kind],
+              changed,
+              flags & 1
+              ));
+      expect_true($sformatf("%s changed the memory", kinds[kind]), changed > 0);
+      if (kind == 4) expect_true("the model overruns on a slice of escape codes", flags[0]);
+      decode_expected(1, flags);
+
+      // The clean frame again
+      void'(tb_mem_load("ppm:testsrc", seed, MaskMidpoint | MaskFlat));
+      decode(1);
+      read_irq(status);
+      expect_true("PARSE_OVERRUN stays clear for the clean frame", !status[IrqParseOverrun]);
+    end
+  end
+  if (anywhere)
+    expect_true($sformatf("PARSE_OVERRUN was raised (%0d frames)", overruns), overruns > 0);
+  else expect_true("no corruption of the component slots overran", overruns == 0);
+endtask
+
 task automatic test_bp_unsupported();
   // Transform and DPCM are left out, so the test looks at block prediction.
   decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h000C_0000), "ppm:testsrc",
@@ -1582,6 +1639,8 @@ task automatic run_test();
     "throughput_72": throughput(cfg_make(72, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
+    "corrupt": test_corrupt(1'b0);
+    "corrupt_any": test_corrupt(1'b1);
     "no10": test_no10();
     "random": test_random();
     default: tb_fail($sformatf("unknown test %s", TEST));
