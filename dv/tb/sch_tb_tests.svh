@@ -379,6 +379,14 @@ endtask
 
 task automatic run_geometries(input tb_cfg_t list[$], input string image);
   foreach (list[index]) begin
+    if (list[index].depth10 && SCH_HAS_10BIT == 0) begin
+      tb_note($sformatf(
+              "frame %0dx%0d at 10 bpp left out, as the build has no 10-bit samples",
+              list[index].frame_w,
+              list[index].frame_h
+              ));
+      continue;
+    end
     tb_note($sformatf(
             "frame %0dx%0d, slices %0dx%0d, %0d bpp, base 0x%08h",
             list[index].frame_w,
