@@ -61,6 +61,13 @@ write bursts in order (SLVERR or DECERR). A poisoned 16-byte address returns
 SLVERR or DECERR with junk data on every read, and the decoder scoreboard
 expects the decoding of memory with that junk in place.
 
+Memory loaded by other means can be corrupted in the data bytes of its slices
+(below the budget) with bit flips, runs of random bytes, substreams cut at a
+slot, slices of random bytes, or a slice of ones after a zero first slot. The
+corruption can be kept to the slots that the model's slot model gives to Y,
+Co and Cg in the clean frame, which leaves the mode and length of every
+midpoint and flat/two-color block as they were.
+
 The slave checks the rules of the interface datasheet, section 2, which are
 listed in the following table. A violation fails the test.
 
@@ -98,6 +105,8 @@ Pattern           Content
 ``twoblocks``     two random colours per 8x2 block
 ``ramps``         red across, green down, blue diagonal
 ``mixed``         pairs of lines with noise, flat colour, two colours and ramps
+``lastedge:W:H``  noise of a tenth of full scale around mid-grey, with a black
+                  and white edge in the last block of every W by H slice
 ================  =============================================================
 
 Random input gaps and the framing faults of the interface datasheet, section
@@ -134,9 +143,12 @@ frame, and it is then compared as described in section 1.5.
 1.5 Scoreboards
 ---------------
 
-The checks are listed in the following table. The model runs with the mode
-mask {midpoint, flat/two-color}, which holds the candidates the present
-encoder offers.
+The checks are listed in the following table. The model's encoder decides
+among the modes of the make variable ``TB_MODES``, a mask of 1 (transform), 2
+(DPCM), 4 (block prediction), 8 (midpoint) and 16 (flat/two-color). It is 24
+while the encoder offers only midpoint and flat/two-color, and is set to 31
+once the encoder offers every mode. A scenario can set its own mask in
+``test.mk``, which ``full_mask`` does.
 
 ====================  ==========================================  ===============
 Check                 Compared with                               When
@@ -158,7 +170,9 @@ Decoder error bound   every sample of every decoder block         every pulse of
                       block's mode and block QP
 Decoded frames        the model's decoding of frame memory as     each complete
                       the decoder reads it, every slice row       output frame
-                      equal to one expected frame throughout
+                      equal to one expected frame throughout,
+                      every sample within the range of the
+                      frame's depth
 Decoder               each block equal to one expected frame,     every pulse of
 reconstruction        consistently within its slice, the frame    ``dec_rec``
                       closing at its block count
@@ -182,7 +196,45 @@ throughout.
 Every check is counted, and the counts are printed at the end of a test. A
 test that counted no check fails.
 
-1.6 Assertions and watchdog
+1.6 Slice-row order
+-------------------
+
+The frame memory model can watch the ordering rule of the interface
+datasheet, section 3.5, for one format set with three slice rows or more.
+The encoder starts a row at the write address that first touches it and
+completes it at the write response that leaves every byte of the row's
+slices in the frame (or window) written and acknowledged. The decoder enters
+a row at a read of a row other than the two it read last. The test polls
+``IRQ_STATUS`` and hands every DEC_WAIT it sees to the monitor with the clock
+since the bit last read clear, then clears it. The checks are listed in the
+following table.
+
+=============================================  ================================
+Rule                                           Checked at
+=============================================  ================================
+No read of a row the encoder has started and   every AR handshake
+not completed
+No read of a row the encoder started after     every AR handshake
+the decoder entered it
+No start of a row with a decoder read of it    every AW handshake that starts
+open                                           a row
+Every DEC_WAIT seen lies within a hold of a    end of the watch
+row that the decoder entered only after its
+completion, with no other row entered between
+the poll and that entry
+The decoder enters a row it waited at within   end of the watch
+32 clocks of its completion
+Every output frame that missed a beat while    end of the watch
+the panel was ready has a DEC_WAIT in it or
+since the frame before
+=============================================  ================================
+
+The datasheet ends a wait at the row's completion and names no latency, so
+the 32 clocks are the testbench's own allowance. The monitor prints for every
+row waited at when it was held, when DEC_WAIT was first seen and when the
+decoder entered it.
+
+1.7 Assertions and watchdog
 ---------------------------
 
 The assertions are listed in the following table. The reset assertion is in
@@ -211,14 +263,15 @@ watchdog ends a test after 3,000,000 clocks, or after the limit of a
 throughput test, and names what the test was waiting for. Every wait on a
 register has its own limit as well.
 
-1.7 Runs
+1.8 Runs
 --------
 
 Every scenario runs twice in the simulator: ``tb_<name>`` from unknown
 values and ``tb_<name>_rs`` with every ``sch_top`` instance started from a
 random two-state value drawn from a second seed. Two scenarios run once in the
-default set: ``full_mask`` from a random start, and ``throughput_64`` from
-unknown values, whose random start is a long run. ``tb_rate8_verilator``
+default set: ``full_mask``, which is ``rate8`` with every mode, from a random
+start, and ``throughput_64`` from unknown values, whose random start is a long
+run. ``tb_rate8_verilator``
 builds the testbench in Verilator and runs the ``rate8`` scenario. Long runs
 join the set with ``TB_LONG=1``. The test image set is written at 256 by 64
 pixels to the build folder by the first test that needs it.
@@ -251,10 +304,14 @@ rate6, rate8, rate10     each rate with four images, random QP_INIT, every    F 
                          bound
 slices                   1, 2, 3, 4, 15, 29 and 30 slices per row, a base     I 2.2, F 2.1
                          that wraps at 2^32
-last_slice               last slices of 8 to 56 pixels, a slice wider than    F 2.1, R3,
-                         the frame                                            R10
-wide_slice               one slice per row, narrower than SLICE_W, in up to   F 2.1, I 2.2
-                         36 slice rows
+last_slice               last slices of 8 to 56 pixels                        F 2.1, R3,
+                                                                              R10
+wide_slice               slices 8 to 1,856 pixels wider than the frame at     I 3.6
+                         every rate, each refused (CFG_OK low, the model
+                         refusing too, CFG_REFUSED, no write, input
+                         dropped), a legal frame of slices as wide as the
+                         frame after each, and a refused COMMIT of wide
+                         slices that leaves the committed set
 min_slice                the smallest legal slice of every rate, then a       I 3.6, R3
                          refused geometry (CFG_REFUSED, no write, input
                          dropped), a legal frame after it, and a refused
@@ -264,6 +321,12 @@ flat_two                 flat and two-color images at every rate, every       F 
 noise                    full-scale noise at every rate, every block that     F 3.7, S5
                          does not qualify for two-color coded as midpoint
 extremes                 10-bit samples 0 and 1,023, and colour bars          F 1.1
+last_edge                noise of a tenth of full scale around mid-grey at    F 6.2
+                         QP_INIT 0 and a black and white edge in the last
+                         block of every slice, at every rate and with a last
+                         slice of 8 pixels. With transform, DPCM or block
+                         prediction in the mode mask, some slice must have
+                         at most R_f + 16 bpp bits left for its last block
 framing                  every fault of section 1.3 with its status bit and   I 3.2, I 4.4
                          ``irq``, the cut frame and the next one checked
 framing_random           twelve faults of random kind and place, each in a    I 3.2
@@ -278,6 +341,16 @@ gaps                     input gaps, output gaps and blanking, random memory  I 
 reset                    reset while the encoder writes and while the         I 3.7
                          decoder reads, an APB read of ID and a stream beat
                          in the first clock after reset
+dec_reset                six resets with the decoder inside a frame, at its   I 3.7
+                         start, middle and end, with the encoder writing
+                         the next frame and without, each with the checks of
+                         ``reset`` in the first clock, then the reset
+                         values, the first read burst in slice row 0, every
+                         burst whole, and the next frames through both
+                         directions. Memory left by a busy encoder is
+                         replaced by a new frame before it is decoded
+dec_reset_left           ``dec_reset`` with memory as the reset left it       I 3.7
+                         decoded first, a slice cut in mid-write included
 partial                  a two by two window, a refused window in another     I 3.4, I 3.5,
                          format set, and one slice written while the decoder  R4, R5, S3
                          runs, every slice row wholly old or new and the
@@ -293,33 +366,76 @@ concurrent               three full frames back to back while the decoder     I 
                          runs, every slice row of every decoded frame from    S3
                          one of them or from the memory before, the last
                          frame new
-dec_wait                 a full frame in the same format set, sent with 70 %  I 3.5
-                         input gaps while the decoder runs back to back
-                         without blanking, so the decoder reaches a slice
-                         row the encoder has open, DEC_WAIT set, no other
-                         event than ENC_DONE and DEC_DONE, every slice row
-                         of every decoded frame wholly old or new, the last
-                         frame new
+dec_wait                 the decoder back to back without blanking under the  I 3.5
+                         slice-row monitor of section 1.6: a full frame with
+                         70 % input gaps and a one-slice window of slice
+                         row 1 with 85 % input gaps, each waited at, a full
+                         frame at full speed with 30 % output gaps, and the
+                         decoder alone with no wait. Every slice row of
+                         every decoded frame wholly old or new, the last
+                         frame new, no event but ENC_DONE, DEC_DONE and
+                         DEC_WAIT
 decode_full              memory filled by the model with every mode, then     I 4.2, F 3
                          COMMIT and decoding
 bp_unsupported           the same in the build without block prediction,      I 3.8
                          BP_UNSUPPORTED
+corrupt                  frames of midpoint and flat/two-color blocks at      I 3.3, F 5.3
+                         every rate, with 40 bit flips, runs of random
+                         bytes, substreams cut at a slot and slices of
+                         random bytes, each only in the slots that the slot
+                         model gives to Y, Co and Cg, decoded against the
+                         model, PARSE_OVERRUN clear, then the clean frame
+corrupt_any              the same with the header slots hit too, and a        I 3.3, F 5.3
+                         slice of ones after a zero first slot, which the
+                         model overruns on. PARSE_OVERRUN as the model
+                         reports it, and raised at least once
 no10                     a 10-bit frame refused in the build without 10-bit   I 3.6, I 3.8
                          samples, 8-bit frames after it
 random_1 to random_3     six random legal configurations each, random gaps    I 3, F 2
                          and latency
 throughput_480           1920x1080, 480x108 slices, 8 bpp, pixels per clock   I 3.1
                          of both directions
-full_mask                rate8 with the model's full mode mask                F 6.2
+full_mask                rate8 with every mode                                F 6.2
 rate8_verilator          rate8 in Verilator                                   build
 throughput_64            1920x1080, 64x4 slices at 10 bpp, from unknown       R6
                          values only (the random start is a long run)
+throughput_1912          1920x1080, 1912x2 slices at 10 bpp, so a last        I 3.1,
+                         slice of 8 pixels with a full budget                 I 3.3
+throughput_72            72x1080, 64x4 slices at 10 bpp, so a last slice of   I 3.1,
+                         8 pixels with a full budget                          I 3.3
 throughput_flat          1920x1080 flat frame (long run)                      S4
 =======================  ===================================================  ============
 
 The builds without 10-bit samples and without block prediction also run
-``regs``, and the latter ``rate8`` too. ``full_mask`` fails until the encoder
-offers transform, DPCM and block prediction and is listed as a known issue.
+``regs``, ``noise``, ``last_edge``, ``last_slice``, ``extremes`` and
+``partial``, the latter build ``rate8`` too. A geometry at 10 bpp is left out
+of ``last_slice`` in the build without 10-bit samples, with a note.
+
+The corner cases of the requirements run with the mode mask of ``TB_MODES``,
+so they run with every mode once it is set to 31. They are listed in the
+following table.
+
+==============================================  ===============================
+Corner case                                     Tests
+==============================================  ===============================
+full-scale noise, every block midpoint unless   noise, no10_noise, nobp_noise
+it qualifies for flat/two-color
+sharp edge in the last block of a slice with    last_edge, no10_last_edge,
+the budget nearly spent                         nobp_last_edge
+last slice narrower than the rest               last_slice, no10_last_slice,
+                                                nobp_last_slice
+10-bit extremes at 0 and 1,023                  extremes, nobp_extremes
+one-slice partial update in mid-frame           partial, no10_partial,
+                                                nobp_partial
+==============================================  ===============================
+
+Tests that fail for a known reason are listed as known issues with that
+reason and do not fail ``make test``. These are ``full_mask``,
+``decode_full`` and ``bp_unsupported`` until the encoder and decoder handle
+every mode, ``dec_reset_left`` and ``corrupt_any``, whose memory holds blocks
+of every mode, ``wide_slice`` until a slice wider than the frame is refused,
+and ``throughput_1912`` and ``throughput_72``, which measure less than four
+pixels per clock.
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
@@ -341,7 +457,7 @@ every rate and depth                         rate6, rate8, rate10
 1 and 30 slices per row                      slices
 last slice of 8 pixels                       last_slice, slices
 smallest legal slice of every rate           min_slice, cfg_check
-slice wider than the frame                   last_slice, wide_slice
+slice wider than the frame, refused          wide_slice
 burst split at a 4 KB boundary               rate10, slices, random
 addresses wrapping at 2^32                   slices
 eight writes or reads open                   throughput_480, gaps
@@ -353,6 +469,11 @@ reads
 encoder held by FMT_HOLD                     format_change
 slice row written while the decoder runs     partial
 decoder held by DEC_WAIT                     dec_wait
+encoder held by a row the decoder is in       dec_wait
+reset with the decoder inside a frame         dec_reset, dec_reset_left
+parse overrun on corrupted data               corrupt_any
+last slice of 8 pixels at four pixels per     throughput_1912, throughput_72
+clock
 every block mode in the decoder              decode_full
 block prediction in a build without it       bp_unsupported
 ===========================================  ==============================
@@ -376,8 +497,20 @@ The present bench has the following limits.
   PARSE_OVERRUN is expected.
 * The same-clock cases of the interface datasheet, section 4.5, are not
   aimed at.
-* ``dec_wait`` checks that DEC_WAIT is set, not at which slice row or for
-  how long the decoder waited.
+* The slice-row monitor sees the decoder leave a row only through its open
+  reads, so an encoder start in a row the decoder has entered but not read
+  again is caught by the read that follows or by the decoded frame. It tells
+  the decoder's rows apart by their order and so needs three slice rows.
+* A DEC_WAIT set between the poll that reads it and the clear that follows
+  is lost. In ``dec_wait`` the bit was set again at nearly every poll during
+  a wait, so only a wait shorter than that gap can be missed.
+* ``dec_reset`` decodes memory left by a busy encoder only in
+  ``dec_reset_left``, because a slice cut in mid-write parses as every mode.
+* ``corrupt`` starts from frames of midpoint and flat/two-color blocks only.
+* The budget check of ``last_edge`` is applied only with transform, DPCM or
+  block prediction in the mode mask, because midpoint and flat/two-color
+  never cost more than a block's share. With the mask of 24 the test prints
+  that the check was not applied.
 * A test ends at the first event that does not arrive within its limit, so
   the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow
