@@ -1322,8 +1322,7 @@ task automatic test_dec_wait();
   finish_watched_decoder(id, waited);
   expect_true($sformatf("the decoder waited at a slice row (%0d rows)", waited), waited > 0);
 
-  // A full frame at full speed with output gaps, so the encoder meets rows
-  // the decoder is in
+  // A full frame at full speed while output gaps slow the decoder
   tb_note("a full frame without input gaps and 30 % output gaps");
   tb_src_gaps(0);
   tb_panel_timing(0, 0, 30);
