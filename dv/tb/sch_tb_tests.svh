@@ -379,6 +379,14 @@ endtask
 
 task automatic run_geometries(input tb_cfg_t list[$], input string image);
   foreach (list[index]) begin
+    if (list[index].depth10 && SCH_HAS_10BIT == 0) begin
+      tb_note($sformatf(
+              "frame %0dx%0d at 10 bpp left out, as the build has no 10-bit samples",
+              list[index].frame_w,
+              list[index].frame_h
+              ));
+      continue;
+    end
     tb_note($sformatf(
             "frame %0dx%0d, slices %0dx%0d, %0d bpp, base 0x%08h",
             list[index].frame_w,
@@ -415,18 +423,66 @@ task automatic test_last_slice();
   list.push_back(cfg_make(1864, 6, 64, 6, 0, 8, 32'h0003_0000));
   list.push_back(cfg_make(248, 6, 64, 6, 0, 6, 32'h0004_0000));
   list.push_back(cfg_make(960, 8, 136, 4, 0, 8, 32'h0005_0000));
-  list.push_back(cfg_make(64, 2, 168, 2, 0, 6, 32'h0006_0000));
   run_geometries(list, "mixed");
 endtask
 
-// One slice per row, narrower than SLICE_W, in many slice rows
+// A frame narrower than its slices is an illegal configuration, refused at
+// SOF and at COMMIT, and a legal frame of one slice per row follows.
+task automatic wide_slice_refused(input tb_cfg_t cfg);
+  logic [31:0] status;
+  int          writes;
+  int          accepted;
+  tb_note($sformatf(
+          "frame %0dx%0d, slices %0dx%0d, %0d bpp",
+          cfg.frame_w,
+          cfg.frame_h,
+          cfg.slice_w,
+          cfg.slice_h,
+          cfg.bpp
+          ));
+  configure(cfg);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  expect_true($sformatf("model refuses SLICE_W %0d above FRAME_W %0d", cfg.slice_w, cfg.frame_w),
+              tb_cfg_legal() == 0);
+  clear_irq();
+  tb_axi_forget_writes();
+  writes   = tb_axi_stat(StatAw);
+  accepted = tb_src_accepted();
+  void'(tb_src_frame("mixed", 17, FaultNone, 0, 0, 1));
+  enable_encoder();
+  wait_irq(32'h1 << IrqCfgRefused, "CFG_REFUSED of a frame narrower than its slice", 100_000,
+           status);
+  waiting_for = "the refused frame to be dropped";
+  while (tb_src_pending() != 0) @(posedge clk);
+  wait_cycles(200);
+  expect_true("the refused frame wrote nothing", tb_axi_stat(StatAw) == writes);
+  expect_true("the refused frame was taken and dropped",
+              tb_src_accepted() - accepted == cfg.frame_w * cfg.frame_h / 4);
+  read_irq(status);
+  void'(expect_equal("IRQ_STATUS after a refused frame", status, 32'h1 << IrqCfgRefused));
+  expect_register(RegEncFrames, enc_count);
+
+  // The same frame with slices as wide as the frame is legal.
+  cfg.slice_w = cfg.frame_w;
+  cfg.slice_h = min_slice_h(cfg.slice_w, cfg.bpp);
+  encode_decode(cfg, "mixed");
+
+  // A COMMIT of the wide slices is refused and leaves the committed set.
+  clear_irq();
+  apb_write(RegSliceSize, {4'h0, 12'(cfg.slice_h), 4'h0, 12'(cfg.frame_w + 8)});
+  wait_cycles(CfgCheckClocks);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusCfgOk);
+  commit();
+  wait_cycles(CfgCheckClocks);
+  expect_register(RegIrqStatus, 32'h1 << IrqCfgRefused);
+  decode(1);
+endtask
+
 task automatic test_wide_slice();
-  tb_cfg_t list[$];
-  list.push_back(cfg_make(64, 48, 232, 6, 0, 6, 32'h0000_0000));
-  list.push_back(cfg_make(64, 84, 232, 6, 0, 6, 32'h0001_0000));
-  list.push_back(cfg_make(64, 72, 1920, 2, 0, 8, 32'h0002_0000));
-  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(104, 48, 328, 2, 1, 10, 32'h0003_0000));
-  run_geometries(list, "mixed");
+  wide_slice_refused(cfg_make(64, 48, 232, 6, 0, 6, 32'h0000_0000));
+  wide_slice_refused(cfg_make(64, 72, 1920, 2, 0, 8, 32'h0002_0000));
+  wide_slice_refused(cfg_make(200, 12, 208, 6, 0, 8, 32'h0001_0000));
+  if (SCH_HAS_10BIT != 0) wide_slice_refused(cfg_make(104, 48, 328, 2, 1, 10, 32'h0003_0000));
 endtask
 
 // The smallest legal slices, then a refused geometry and a refused commit
@@ -494,6 +550,41 @@ task automatic test_content(input string images[$], input bit midpoint_rule);
       encode_decode(rates[r], images[index]);
     end
   tb_require_midpoint(0);
+endtask
+
+// Noise that spends the budget, then a sharp edge in the last block of every
+// slice. Only transform, DPCM and block prediction can cost more than a
+// block's share, so the budget runs short only when the mode mask holds one.
+task automatic test_last_edge();
+  tb_cfg_t list     [$];
+  int      id;
+  int      headroom;
+  int      nearly;
+  list.push_back(cfg_make(256, 64, 128, 8, 0, 6, 32'h0000_0000));
+  list.push_back(cfg_make(256, 64, 128, 16, 0, 8, 32'h0001_0000));
+  list.push_back(cfg_make(200, 24, 64, 6, 0, 8, 32'h0002_0000));
+  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(256, 64, 96, 4, 1, 10, 32'h0003_0000));
+  foreach (list[index]) begin
+    list[index].qp_init = 0;
+    configure(list[index]);
+    encode($sformatf("lastedge:%0d:%0d", list[index].slice_w, list[index].slice_h), FaultNone, 0, 0,
+           id);
+    decode(1);
+    headroom = tb_enc_last_headroom(id);
+    nearly   = tb_cfg_forced_reserve() + 16 * list[index].bpp;
+    tb_note($sformatf(
+            "%0d bpp: at least %0d bits left for the last block of a slice, %0d or less is nearly spent",
+            list[index].bpp,
+            headroom,
+            nearly
+            ));
+    if ((MODES & (MaskTransform | MaskDpcm | MaskBp)) != 0)
+      expect_true(
+          $sformatf(
+          "the budget is nearly spent at the last block of a slice (%0d bits left)", headroom),
+          headroom <= nearly);
+    else tb_note("budget check not applied: the mode mask holds midpoint and flat/two-color only");
+  end
 endtask
 
 // =============================================================================
@@ -774,6 +865,35 @@ endtask
 // Reset in traffic
 // =============================================================================
 
+// Resets the block and the models, with an APB read of ID and a stream beat
+// already offered in the first clock after reset. The beat is left over, so
+// the next frame raises IN_DROP.
+task automatic reset_with_access();
+  rst_n <= 1'b0;
+  wait_cycles(3);
+  tb_reset_models();
+  ctrl_value = '0;
+  enc_count  = 0;
+  dec_base   = tb_panel_frames();
+  tb_src_junk(1, 5);
+  psel    <= 1'b1;
+  penable <= 1'b0;
+  pwrite  <= 1'b0;
+  paddr   <= RegId;
+  pstrb   <= 4'h0;
+  @(posedge clk);
+  rst_n   <= 1'b1;
+  penable <= 1'b1;
+  @(posedge clk);
+  expect_true("pready is high in the first clock after reset", pready === 1'b1);
+  void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
+  expect_true("pslverr is low for ID", pslverr === 1'b0);
+  expect_true("a beat is offered in the first clock after reset", s_axis_tvalid === 1'b1);
+  expect_true("s_axis_tready is low while the encoder is disabled", s_axis_tready === 1'b0);
+  psel    <= 1'b0;
+  penable <= 1'b0;
+endtask
+
 task automatic test_reset();
   tb_cfg_t        cfg;
   logic    [31:0] data;
@@ -801,29 +921,7 @@ task automatic test_reset();
   waiting_for = "the decoder to be inside a frame";
   while (!tb_panel_busy()) @(posedge clk);
   wait_cycles(300);
-  rst_n <= 1'b0;
-  wait_cycles(3);
-  tb_reset_models();
-  ctrl_value = '0;
-  enc_count  = 0;
-  dec_base   = tb_panel_frames();
-  tb_src_junk(1, 5);
-  psel    <= 1'b1;
-  penable <= 1'b0;
-  pwrite  <= 1'b0;
-  paddr   <= RegId;
-  pstrb   <= 4'h0;
-  @(posedge clk);
-  rst_n   <= 1'b1;
-  penable <= 1'b1;
-  @(posedge clk);
-  expect_true("pready is high in the first clock after reset", pready === 1'b1);
-  void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
-  expect_true("pslverr is low for ID", pslverr === 1'b0);
-  expect_true("a beat is offered in the first clock after reset", s_axis_tvalid === 1'b1);
-  expect_true("s_axis_tready is low while the encoder is disabled", s_axis_tready === 1'b0);
-  psel    <= 1'b0;
-  penable <= 1'b0;
+  reset_with_access();
   check_reset_values();
 
   // The beat left over is dropped as input before SOF, and work resumes.
@@ -837,6 +935,79 @@ task automatic test_reset();
       (32'h1 << IrqEncDone) | (32'h1 << IrqInDrop)
   ));
   decode(2);
+endtask
+
+// Resets with the decoder inside a frame, in turn with the encoder writing
+// the next frame and alone, at the start, middle and end of the frame. After
+// each, the first read must lie in slice row 0 and every burst must be whole,
+// and the next frames through both directions must be right. With
+// decode_left, memory as the reset left it is decoded first, which holds a
+// slice cut in mid-write whenever the encoder was busy.
+task automatic test_dec_reset(input bit decode_left);
+  tb_cfg_t        cfg;
+  logic    [31:0] status;
+  int             id;
+  int             beats;
+  int             point;
+  int             first;
+  int             row_bytes;
+  bit             encoding;
+  cfg   = cfg_make(256, 64, 128, 8, 0, 8, 32'h0012_0000);
+  beats = cfg.frame_w * cfg.frame_h / 4;
+  configure(cfg);
+  row_bytes = tb_cfg_slice_bytes() * cfg.frame_w / cfg.slice_w;
+  for (int round = 0; round < 6; round++) begin
+    encoding = round % 2 == 0;
+    case (round / 2)
+      0: point = int'($urandom_range(1, beats / 8));
+      1: point = int'($urandom_range(beats / 3, 2 * beats / 3));
+      default: point = int'($urandom_range(7 * beats / 8, beats - 2));
+    endcase
+    configure(cfg);
+    encode_image("ppm:testsrc");
+    void'(tb_dec_expect(1));
+    if (encoding) begin
+      tb_src_gaps(50);
+      id = tb_src_frame("ppm:glyphs", int'($urandom()), FaultNone, 0, 0, 0);
+      void'(tb_dec_expect_frame(id, 0));
+    end
+    set_ctrl(encoding, 1'b1, 1'b0);
+    waiting_for = "the decoder's frame";
+    while (!tb_panel_busy()) @(posedge clk);
+    wait_cycles(point);
+    apb_read(RegStatus, status);
+    tb_note($sformatf(
+            "reset %0d clocks into a decoded frame, %s, STATUS 0x%08h",
+            point + 3,
+            encoding ? "the encoder busy" : "the decoder alone",
+            status
+            ));
+    expect_true("the decoder is inside a frame at the reset", tb_panel_busy() == 1);
+    void'(expect_equal(
+        "ENC_BUSY and DEC_BUSY at the reset", status & 32'h3, {30'h0, 1'b1, encoding}
+    ));
+    tb_src_gaps(0);
+    reset_with_access();
+    check_reset_values();
+
+    // The first frame after reset, from memory as the reset left it or from
+    // a new frame
+    configure(cfg);
+    if (decode_left || !encoding) begin
+      commit();
+      decode(1);
+    end else begin
+      encode_decode(cfg, "ppm:lines");
+    end
+    expect_true("a read burst was taken after reset", tb_axi_first(StatAr, first) == 1);
+    expect_true($sformatf("the first read after reset, at 0x%08h, lies in slice row 0", first),
+                32'(first) - cfg.fm_base < 32'(row_bytes));
+    expect_true("every read burst is whole", tb_axi_stat(StatReadsOpen) == 0);
+
+    encode_decode(cfg, "ppm:drawtext");
+    expect_true("a write burst was taken after reset", tb_axi_first(StatAw, first) == 1);
+    expect_true("every write burst is answered", tb_axi_stat(StatWritesOpen) == 0);
+  end
 endtask
 
 // Resets at random times while both directions run, each followed by a
@@ -869,7 +1040,7 @@ task automatic test_partial_random();
   int      rows;
   for (int round = 0; round < 6; round++) begin
     full = cfg_make(8 * int'($urandom_range(16, 80)), 0, 64, 0, 0, 8, 32'h0050_0000);
-    full.slice_w = 8 * int'($urandom_range(8, 24));
+    full.slice_w = 8 * int'($urandom_range(8, full.frame_w < 192 ? full.frame_w / 8 : 24));
     full.slice_h = min_slice_h(full.slice_w, 8);
     columns = (full.frame_w + full.slice_w - 1) / full.slice_w;
     rows = int'($urandom_range(1, 4));
@@ -1063,48 +1234,145 @@ task automatic test_concurrent();
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
 endtask
 
-// The decoder runs frame after frame while a new full frame arrives with
-// input gaps, so it laps the encoder and must wait at a slice row that is
-// still being written.
-task automatic test_dec_wait();
-  tb_cfg_t        cfg;
-  logic    [31:0] status;
-  logic    [31:0] want;
-  int             id;
-  int             start;
-  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0011_0000);
-  configure(cfg);
-  encode_image("ppm:testsrc");
+// =============================================================================
+// Decoder waits at slice rows the encoder holds
+// =============================================================================
 
-  // Decoder back to back on the committed frame
-  tb_panel_timing(0, 0, 0);
+int dec_wait_clear_since = 0;
+
+// Reads IRQ_STATUS. A DEC_WAIT that is set goes to the slice-row monitor
+// with the clocks since the bit last read clear, and is cleared.
+task automatic poll_dec_wait(output logic [31:0] status);
+  int seen;
+  read_irq(status);
+  seen = tb_cycle();
+  if (status[IrqDecWait]) begin
+    tb_rows_wait(dec_wait_clear_since, seen);
+    clear_irq(32'h1 << IrqDecWait);
+    dec_wait_clear_since = tb_cycle();
+  end else begin
+    dec_wait_clear_since = seen;
+  end
+endtask
+
+// Starts the decoder back to back on the committed frame and the monitor.
+task automatic start_watched_decoder();
+  int start;
   void'(tb_dec_expect(1));
   clear_irq();
+  tb_rows_watch(1);
+  dec_wait_clear_since = tb_cycle();
   start = tb_panel_frames();
-  set_ctrl(1'b1, 1'b1, 1'b0);
+  set_ctrl(1'b1, 1'b1, ctrl_value[CtrlPartial]);
   wait_panel_frames(start + 1, "the first decoded frame");
+endtask
 
-  // New frame in the same format set, taken slowly
-  tb_src_gaps(70);
-  id = tb_src_frame("ppm:zoneplate", 41, FaultNone, 0, 0, 0);
-  void'(tb_dec_expect_frame(id, 0));
-  wait_irq(32'h1 << IrqEncDone, "ENC_DONE of the frame the decoder laps", enc_limit, status);
+// Polls DEC_WAIT until ENC_DONE of frame id and two decoded frames after it,
+// then stops the decoder and returns the rows it waited at.
+task automatic finish_watched_decoder(input int id, output int waited);
+  logic [31:0] status;
+  int          start;
+  waiting_for = $sformatf("ENC_DONE of frame %0d", id);
+  do poll_dec_wait(status); while (!status[IrqEncDone]);
   check_encoded(id);
-  tb_src_gaps(0);
   start = tb_panel_frames();
-  wait_panel_frames(start + 2, "two frames after the encode");
-  set_ctrl(1'b1, 1'b0, 1'b0);
-  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  waiting_for = "two frames after the encode";
+  while (tb_panel_frames() < start + 2) poll_dec_wait(status);
+  set_ctrl(1'b1, 1'b0, ctrl_value[CtrlPartial]);
+  waiting_for = "DEC_BUSY to clear";
+  do begin
+    poll_dec_wait(status);
+    apb_read(RegStatus, status);
+  end while (status[StatusDecBusy]);
+  poll_dec_wait(status);
+  waited = tb_rows_check();
+  tb_rows_watch(0);
   expect_true("the last decoded frame shows the new frame", tb_dec_last_newest() == 1);
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
   expect_register(RegStatus, 32'h0,
                   (32'h1 << StatusEncBusy) | (32'h1 << StatusDecBusy) | (32'h1 << StatusFmtHold));
-
-  // Both directions done, the wait seen and no error event
   read_irq(status);
-  expect_true($sformatf("DEC_WAIT is set (IRQ_STATUS 0x%08h)", status), status[IrqDecWait]);
-  want = (32'h1 << IrqEncDone) | (32'h1 << IrqDecDone) | (32'h1 << IrqDecWait);
-  void'(expect_equal("IRQ_STATUS after the lapped frame", status, want));
+  void'(expect_equal(
+      "IRQ_STATUS after the decoder stopped", status, (32'h1 << IrqEncDone) | (32'h1 << IrqDecDone)
+  ));
+endtask
+
+// The decoder runs frame after frame while new frames are written. Every
+// read must keep the slice-row order, every DEC_WAIT must name a row the
+// encoder held and end with its completion, and every output stall must
+// come with a DEC_WAIT.
+task automatic test_dec_wait();
+  tb_cfg_t        cfg;
+  tb_cfg_t        window;
+  logic    [31:0] status;
+  int             id;
+  int             waited;
+  int             start;
+  cfg = cfg_make(256, 64, 128, 16, 0, 8, 32'h0011_0000);
+  configure(cfg);
+  encode_image("ppm:testsrc");
+  tb_panel_timing(0, 0, 0);
+
+  // A full frame taken slowly, which the decoder laps
+  tb_note("a full frame with 70 % input gaps");
+  start_watched_decoder();
+  tb_src_gaps(70);
+  id = tb_src_frame("ppm:zoneplate", 41, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  expect_true($sformatf("the decoder waited at a slice row (%0d rows)", waited), waited > 0);
+
+  // A full frame at full speed while output gaps slow the decoder
+  tb_note("a full frame without input gaps and 30 % output gaps");
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 30);
+  start_watched_decoder();
+  id = tb_src_frame("ppm:drawtext", 42, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  tb_panel_timing(0, 0, 0);
+
+  // One slice of slice row 1, taken slowly from slice row 2 of a decoded
+  // frame on, so the next frame reaches row 1 while the encoder holds it. The
+  // other slice of that row is read only after the window completes, and no
+  // other row is waited at.
+  tb_note("a one-slice window in slice row 1 with 85 % input gaps");
+  window = cfg;
+  window.partial = 1'b1;
+  window.col0 = 1;
+  window.col1 = 1;
+  window.row0 = 1;
+  window.row1 = 1;
+  configure(window);
+  start_watched_decoder();
+  waiting_for = "slice row 2 of a decoded frame";
+  while (tb_panel_busy()) @(posedge clk);
+  while (!tb_panel_busy()) @(posedge clk);
+  wait_cycles(cfg.frame_w / 4 * 5 * cfg.slice_h / 2);
+  tb_src_gaps(85);
+  id = tb_src_frame("ppm:lines", 43, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  finish_watched_decoder(id, waited);
+  expect_true($sformatf("the decoder waited at the window's row (%0d rows)", waited), waited > 0);
+  tb_src_gaps(0);
+
+  // The decoder alone never waits and never stalls.
+  tb_note("the decoder alone");
+  window.partial = 1'b0;
+  configure(window);
+  void'(tb_dec_expect(1));
+  clear_irq();
+  tb_rows_watch(1);
+  dec_wait_clear_since = tb_cycle();
+  start = tb_panel_frames();
+  set_ctrl(1'b0, 1'b1, 1'b0);
+  waiting_for = "two frames of the decoder alone";
+  while (tb_panel_frames() < start + 2) poll_dec_wait(status);
+  set_ctrl(1'b0, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("no DEC_WAIT without the encoder", tb_rows_check() == 0);
+  tb_rows_watch(0);
+  expect_register(RegIrqStatus, 32'h1 << IrqDecDone);
 endtask
 
 // =============================================================================
@@ -1178,6 +1446,63 @@ task automatic test_decode_full();
                   MaskTransform | MaskDpcm);
 endtask
 
+// Frames of midpoint and flat/two-color blocks, corrupted in memory, each
+// decoded against the model's decoding of the same image and followed by the
+// clean frame. With anywhere clear only the Y, Co and Cg slots are touched,
+// which leaves every block's mode and length as it was. With anywhere set the
+// header slots are hit too, and one case fills a slice with escape codes,
+// so PARSE_OVERRUN must be raised at least once.
+task automatic test_corrupt(input bit anywhere);
+  tb_cfg_t        list     [$];
+  string          kinds    [5];
+  logic    [31:0] status;
+  int             flags;
+  int             overruns;
+  int             changed;
+  int             seed;
+  kinds = '{
+      "bit flips",
+      "runs of random bytes",
+      "substreams cut at a slot",
+      "slices of random bytes",
+      "a slice of ones after a zero header slot"
+  };
+  list.push_back(cfg_make(256, 64, 128, 16, 0, 8, 32'h0013_0000));
+  list.push_back(cfg_make(256, 64, 128, 8, 0, 6, 32'h0014_0000));
+  if (SCH_HAS_10BIT != 0) list.push_back(cfg_make(256, 64, 96, 4, 1, 10, 32'h0015_0000));
+  overruns = 0;
+  foreach (list[index]) begin
+    configure(list[index]);
+    commit();
+    for (int kind = 0; kind < (anywhere ? 5 : 4); kind++) begin
+      seed = int'($urandom());
+      void'(tb_mem_load("ppm:testsrc", seed, MaskMidpoint | MaskFlat));
+      changed = tb_mem_corrupt(kind, kind == 0 ? 40 : 3, seed, !anywhere);
+      flags   = tb_dec_expect(1);
+      overruns += flags & 1;
+      tb_note($sformatf(
+              "%0d bpp: %s, %0d bytes changed, model overrun %0d",
+              list[index].bpp,
+              kinds[kind],
+              changed,
+              flags & 1
+              ));
+      expect_true($sformatf("%s changed the memory", kinds[kind]), changed > 0);
+      if (kind == 4) expect_true("the model overruns on a slice of escape codes", flags[0]);
+      decode_expected(1, flags);
+
+      // The clean frame again
+      void'(tb_mem_load("ppm:testsrc", seed, MaskMidpoint | MaskFlat));
+      decode(1);
+      read_irq(status);
+      expect_true("PARSE_OVERRUN stays clear for the clean frame", !status[IrqParseOverrun]);
+    end
+  end
+  if (anywhere)
+    expect_true($sformatf("PARSE_OVERRUN was raised (%0d frames)", overruns), overruns > 0);
+  else expect_true("no corruption of the component slots overran", overruns == 0);
+endtask
+
 task automatic test_bp_unsupported();
   // Transform and DPCM are left out, so the test looks at block prediction.
   decode_loaded(cfg_make(256, 64, 128, 16, 0, 8, 32'h000C_0000), "ppm:testsrc",
@@ -1248,7 +1573,7 @@ task automatic test_random();
     cfg.slice_w = 8 * int'($urandom_range(8, $urandom_range(1) != 0 ? 24 : 60));
     spr = int'($urandom_range(1, 1920 / cfg.slice_w < 30 ? 1920 / cfg.slice_w : 30));
     cfg.frame_w = (spr - 1) * cfg.slice_w + 8 * int'($urandom_range(1, cfg.slice_w / 8));
-    if (cfg.frame_w < 64) cfg.frame_w = 64;
+    if (spr == 1) cfg.frame_w = cfg.slice_w;
     cfg.slice_h = min_slice_h(cfg.slice_w, bpp) + 2 * int'($urandom_range(2));
     cfg.frame_h = cfg.slice_h *
         int'($urandom_range(1, 24 * 64 * 4 / (cfg.frame_w * cfg.slice_h) + 1));
@@ -1296,12 +1621,15 @@ task automatic run_test();
     test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b1);
     "noise": test_content('{"noise"}, 1'b1);
     "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
+    "last_edge": test_last_edge();
     "framing": test_framing();
     "enable": test_enable();
     "framing_random": test_framing_random();
     "axi_errors": test_axi_errors();
     "gaps": test_gaps();
     "reset": test_reset();
+    "dec_reset": test_dec_reset(1'b0);
+    "dec_reset_left": test_dec_reset(1'b1);
     "partial": test_partial();
     "partial_random": test_partial_random();
     "reset_random": test_reset_random();
@@ -1313,13 +1641,14 @@ task automatic run_test();
     "throughput_64":
     throughput(cfg_make(1920, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "throughput_flat": throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "flat");
+    "throughput_1912":
+    throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "ppm:gradients10");
+    "throughput_72": throughput(cfg_make(72, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
+    "corrupt": test_corrupt(1'b0);
+    "corrupt_any": test_corrupt(1'b1);
     "no10": test_no10();
-    "full_mask": begin
-      tb_set_mode_mask(MaskAll);
-      test_rate(8);
-    end
     "random": test_random();
     default: tb_fail($sformatf("unknown test %s", TEST));
   endcase
