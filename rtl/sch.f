@@ -1,5 +1,6 @@
 rtl/sch_pkg.sv
 rtl/sch_pred_pkg.sv
+rtl/sch_xform_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_fifo.sv
 rtl/sch_axis_if.sv
@@ -32,6 +33,7 @@ rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
 rtl/sch_enc_nbr_pred.sv
 rtl/sch_enc_nbr.sv
+rtl/sch_ev_xform.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv
