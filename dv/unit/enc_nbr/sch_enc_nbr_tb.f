@@ -13,3 +13,5 @@ rtl/chk/sch_enc_nbr_chk.sv
 rtl/chk/sch_enc_nbr_bind.sv
 -f dv/models/models.f
 dv/unit/enc_nbr/sch_enc_nbr_tb.sv
+dv/unit/enc_nbr/sch_enc_nbr_dpi.cpp
+dv/model/sch_model.cpp

@@ -10,7 +10,8 @@ module sch_enc_nbr_tb
     parameter bit SCH_HAS_BP    = 1'b1,
     parameter int BLOCKS        = 20000,
     parameter bit RESETS        = 1'b1,
-    parameter int FULL_RATE     = 0
+    parameter int FULL_RATE     = 0,
+    parameter bit MODEL         = 1'b0
 );
 
   localparam int Consumers = 4;
@@ -105,6 +106,54 @@ module sch_enc_nbr_tb
     logic [NbrWinCols-1:0]          in_slice;
   } block_t;
 
+  // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  import "DPI-C" function int nbr_model_min_slice_h(
+    input int slice_w,
+    input int depth,
+    input int bpp
+  );
+
+  import "DPI-C" function int nbr_model_encode(
+    input int depth,
+    input int bpp,
+    input int frame_w,
+    input int frame_h,
+    input int slice_w,
+    input int slice_h,
+    input int qp_init,
+    input int partial,
+    input int col0,
+    input int col1,
+    input int row0,
+    input int row1,
+    input int pattern,
+    input int seed
+  );
+
+  import "DPI-C" function void nbr_model_block(
+    input int index,
+    output int slice,
+    output int slice_col,
+    output int n,
+    output int nb,
+    output int block_row,
+    output int x0,
+    output int width,
+    output int qp,
+    output int has_above,
+    output int pred,
+    output int k_in[12],
+    output int k_out[12],
+    output int qp_after8,
+    output int source[16],
+    output int recon[16],
+    output int above[80],
+    output int in_slice[40]
+  );
+
   block_t      plan               [        $];
   int unsigned drive_index;
   int unsigned take_index         [Consumers];
@@ -132,6 +181,7 @@ module sch_enc_nbr_tb
   int unsigned held_for_order = 0;
   int unsigned pred_seen          [        8];
   int unsigned rate_misses = 0;
+  int unsigned traced_blocks = 0;
   int          rate_lateness = 0;
 
   always @(posedge clk) begin
@@ -368,6 +418,118 @@ module sch_enc_nbr_tb
     content      = $urandom() % 5;
   endtask
 
+  // Legal configurations only, since the model refuses the others
+  int bpp;
+  int model_blocks;
+
+  task automatic model_geometry();
+    int slice_h;
+    choose_geometry();
+    if (SCH_HAS_10BIT && chance(35)) begin
+      depth10 = 1'b1;
+      bpp     = 10;
+    end else begin
+      depth10 = 1'b0;
+      bpp     = chance(50) ? 6 : 8;
+    end
+    slice_h = nbr_model_min_slice_h(BlockW * slice_blocks, depth10 ? 10 : 8, bpp);
+    if (slice_h == 0) begin
+      fail($sformatf("no legal slice height for %0d-pixel slices", BlockW * slice_blocks));
+      slice_h = 2;
+    end
+    pairs = slice_h / 2 + pick(0, 2);
+    while ((row_last - row_first + 1) * pairs *
+           ((col_last - col_first) * slice_blocks + last_blocks) > 2 * FrameBlocksMax &&
+           row_last > row_first) begin
+      row_last--;
+    end
+  endtask
+
+  function automatic logic two_valued(input sch_blk_t pix);
+    sch_ycc_t second;
+    logic     found;
+    found  = 1'b0;
+    second = pix[0];
+    for (int i = 1; i < BlockPixels; i++) begin
+      if (pix[i] != pix[0]) begin
+        if (!found) begin
+          second = pix[i];
+          found  = 1'b1;
+        end else if (pix[i] != second) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Source, feedback and expected fields of one block from the model's trace
+  block_t model_expected[$];
+
+  task automatic model_fill(inout block_t block, input int index);
+    int     slice;
+    int     slice_col;
+    int     n;
+    int     nb;
+    int     block_row;
+    int     x0;
+    int     width;
+    int     qp;
+    int     has_above;
+    int     pred;
+    int     k_in      [12];
+    int     k_out     [12];
+    int     qp_after8;
+    int     source    [16];
+    int     recon     [16];
+    int     above     [80];
+    int     in_slice  [40];
+    block_t expected;
+
+    if (index >= model_blocks) begin
+      fail($sformatf("the model traced %0d blocks, the frame has more", model_blocks));
+      return;
+    end
+    nbr_model_block(index, slice, slice_col, n, nb, block_row, x0, width, qp, has_above, pred, k_in,
+                    k_out, qp_after8, source, recon, above, in_slice);
+    if (slice != int'(block.tag.slice) || slice_col != int'(block.tag.slice_col) ||
+        n != int'(block.tag.n) || nb != int'(block.tag.nb) || block_row != int'(block.tag.row) ||
+        x0 != BlockW * int'(block.tag.col) || width != BlockW * int'(block.tag.slice_blocks) ||
+        has_above != (block.tag.row != 0)) begin
+      fail($sformatf(
+           "trace entry %0d is slice %0d block %0d, the ingest order gives %s",
+           index,
+           slice,
+           n,
+           describe(
+               block.tag
+           )
+           ));
+    end
+    for (int i = 0; i < BlockPixels; i++) begin
+      block.pix[i]   = source[i];
+      block.recon[i] = recon[i];
+    end
+    block.two = two_valued(block.pix);
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        block.k_left[comp][group] = KW'(k_out[4*comp+group]);
+        expected.k[comp][group]   = KW'(k_in[4*comp+group]);
+      end
+    end
+    block.qp_ahead = QpW'(qp_after8);
+    expected.qp = QpW'(qp);
+    expected.pred = 3'(pred);
+    for (int j = 0; j < NbrWinCols; j++) begin
+      expected.in_slice[j] = in_slice[j] != 0;
+      for (int line = 0; line < 2; line++) begin
+        expected.above[line][j] = above[NbrWinCols*line+j];
+      end
+    end
+    model_expected.push_back(expected);
+    traced_blocks++;
+  endtask
+
   // Blocks in coding order with their feedback and expected fields
   task automatic new_frame();
     int             first_index;
@@ -377,10 +539,35 @@ module sch_enc_nbr_tb
 
     if (FULL_RATE) begin
       full_rate_geometry();
+    end else if (MODEL) begin
+      model_geometry();
     end else begin
       choose_geometry();
     end
     qp_init = QpW'(pick(0, int'(qp_max(depth10))));
+    if (MODEL) begin
+      model_blocks = nbr_model_encode(
+          depth10 ? 10 : 8,
+          bpp,
+          BlockW * ((spr - 1) * slice_blocks + last_blocks),
+          2 * pairs * slice_rows,
+          BlockW * slice_blocks,
+          2 * pairs,
+          int'(qp_init),
+          col_first != 0 || col_last != spr - 1 || row_first != 0 || row_last != slice_rows - 1,
+          col_first,
+          col_last,
+          row_first,
+          row_last,
+          pick(
+              0, 4
+          ),
+          int'($urandom())
+      );
+      if (model_blocks < 0) begin
+        fail("the model refused the frame");
+      end
+    end
     if (spr == MaxSlicesPerRow && col_first == 0 && col_last == spr - 1) begin
       wide_frames++;
     end
@@ -389,6 +576,7 @@ module sch_enc_nbr_tb
     cfg.fmt.spr     = SliceColW'(spr);
 
     first_index     = plan.size();
+    model_expected.delete();
     for (int slice_row = row_first; slice_row <= row_last; slice_row++) begin
       for (int pair = 0; pair < pairs; pair++) begin
         for (int column = col_first; column <= col_last; column++) begin
@@ -424,8 +612,11 @@ module sch_enc_nbr_tb
                   style
               );
             end
-            block.k_left = random_k();
+            block.k_left   = random_k();
             block.qp_ahead = QpW'(pick(0, int'(qp_max(depth10))));
+            if (MODEL) begin
+              model_fill(block, plan.size() - first_index);
+            end
             index_of[{32'(block.tag.slice), 32'(block.tag.n)}] = plan.size();
             plan.push_back(block);
           end
@@ -474,6 +665,40 @@ module sch_enc_nbr_tb
           lower[j] = j == 0 && tag.col == 0 ? 0 : int'(plan[index].above[1][NbrWinLeft-1+j].y);
         end
         plan[index].pred = choose(upper, lower, tag.col == 0, depth10);
+      end
+
+      // the trace decides, and the reference must agree with it
+      if (MODEL && index - first_index < model_expected.size()) begin
+        block_t traced;
+        logic   differs;
+        traced = model_expected[index-first_index];
+        differs = traced.qp != plan[index].qp || traced.k != plan[index].k ||
+            traced.pred != plan[index].pred || traced.in_slice != plan[index].in_slice;
+        for (int j = 0; j < NbrWinCols; j++) begin
+          if (traced.in_slice[j] && (traced.above[0][j] != plan[index].above[0][j] ||
+                                     traced.above[1][j] != plan[index].above[1][j])) begin
+            differs = 1'b1;
+          end
+        end
+        if (differs) begin
+          fail($sformatf(
+               "%s: model and reference differ, qp %0d/%0d predictor %0d/%0d k %h/%h",
+               describe(
+                   tag
+               ),
+               traced.qp,
+               plan[index].qp,
+               traced.pred,
+               plan[index].pred,
+               traced.k,
+               plan[index].k
+               ));
+        end
+        plan[index].qp       = traced.qp;
+        plan[index].k        = traced.k;
+        plan[index].pred     = traced.pred;
+        plan[index].in_slice = traced.in_slice;
+        plan[index].above    = traced.above;
       end
       if (tag.slice_blocks == 1) begin
         narrow_blocks++;
@@ -814,6 +1039,7 @@ module sch_enc_nbr_tb
       end
     end
     if (above_checked == 0) missing = {missing, " above"};
+    if (MODEL && traced_blocks == 0) missing = {missing, " model-blocks"};
     if (qp_fed_back == 0) missing = {missing, " fed-back-qp"};
     if (missing != "") begin
       fail({"stimulus too weak:", missing});
@@ -826,6 +1052,7 @@ module sch_enc_nbr_tb
     end
     $display("INFO sch_enc_nbr_tb: predictors %0d %0d %0d %0d %0d %0d %0d", pred_seen[1],
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
+    $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
     $display(
         "INFO sch_enc_nbr_tb: %0d windows, %0d narrow blocks, %0d forced writes, %0d feedbacks held for order",
         above_checked, narrow_blocks, forced_writes, held_for_order);
