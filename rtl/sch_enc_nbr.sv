@@ -181,7 +181,10 @@ module sch_enc_nbr
   assign read_want = blk.valid && window_ready && reads_done != reads_needed;
   assign read_column = head_first ? head_column + column_t'(reads_done) : head_column + column_t'(2);
 
-  // A segment start reads columns c to c + 2, every other block c + 2 only
+  // A segment start reads columns c to c + 2, every other block c + 2 only.
+  // One RAM per line reads both lines of a column in one clock and writes a
+  // fed-back block in one clock, so a segment start fits in four clocks. A
+  // single 512-word RAM would need eight accesses there.
   for (genvar line = 0; line < 2; line++) begin : g_line_store
     logic [LineW-1:0] rdata;
 

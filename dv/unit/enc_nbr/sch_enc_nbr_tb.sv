@@ -404,8 +404,13 @@ module sch_enc_nbr_tb
     content = $urandom() % 5;
   endtask
 
+  int bpp;
+  int model_blocks;
+
+  // Slices of six lines are legal at every rate.
   task automatic full_rate_geometry();
     depth10      = SCH_HAS_10BIT && chance(50);
+    bpp          = depth10 ? 10 : (chance(50) ? 6 : 8);
     spr          = MaxSlicesPerRow;
     slice_blocks = 8;
     last_blocks  = FULL_RATE == 2 ? 1 : 8;
@@ -419,8 +424,6 @@ module sch_enc_nbr_tb
   endtask
 
   // Legal configurations only, since the model refuses the others
-  int bpp;
-  int model_blocks;
 
   task automatic model_geometry();
     int slice_h;

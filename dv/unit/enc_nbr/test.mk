@@ -17,6 +17,6 @@ TEST_enc_nbr_random_2           = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_
 TEST_enc_nbr_no10               = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,73,SCH_HAS_10BIT=0 BLOCKS=10000)
 TEST_enc_nbr_nobp               = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,74,SCH_HAS_BP=0 BLOCKS=10000)
 TEST_enc_nbr_random_start       = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,75,BLOCKS=10000,sch_enc_nbr)
-TEST_enc_nbr_full_rate          = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,76,FULL_RATE=1 RESETS=0 BLOCKS=4000,sch_enc_nbr)
-TEST_enc_nbr_full_rate_narrow   = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,78,FULL_RATE=2 RESETS=0 BLOCKS=4000)
+TEST_enc_nbr_full_rate          = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,76,FULL_RATE=1 MODEL=1 RESETS=0 BLOCKS=4000,sch_enc_nbr)
+TEST_enc_nbr_full_rate_narrow   = $(call sim_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,78,FULL_RATE=2 MODEL=1 RESETS=0 BLOCKS=4000)
 TEST_enc_nbr_verilator          = $(call verilator_cmd,$(ENC_NBR_TB_LIST),sch_enc_nbr_tb,77,MODEL=1 BLOCKS=6000,enc_nbr)
