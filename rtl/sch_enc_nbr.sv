@@ -37,6 +37,7 @@ module sch_enc_nbr
   localparam int QpSlotW = $clog2(QpAhead);
   localparam int CountW = 6;
   localparam int LineW = BlockW * YccW;
+  localparam int SliceCols = 1 << SliceColW;
 
   typedef sch_ycc_t [BlockW-1:0] line_t;
   typedef logic [BlockColW-1:0] column_t;
@@ -67,10 +68,12 @@ module sch_enc_nbr
   // Counts blocks that have left for the evaluators and not yet come back on
   // fb. Blocks of one column return in order, so block n of a slice has
   // n - outstanding of its own blocks back, or none while older slices drain.
-  count_t outstanding[MaxSlicesPerRow];
+  // Per-column state is sized to the whole slice column field, so that no
+  // read can leave the array.
+  count_t outstanding[SliceCols];
 
   always_ff @(posedge clk) begin
-    for (int column = 0; column < MaxSlicesPerRow; column++) begin
+    for (int column = 0; column < SliceCols; column++) begin
       if (!rst_n) begin
         outstanding[column] <= '0;
       end else begin
@@ -137,7 +140,7 @@ module sch_enc_nbr
   end
 
   // QP of block n + 8, one ring of eight per slice column
-  logic [QpW-1:0] qp_store[MaxSlicesPerRow][QpAhead];
+  logic [QpW-1:0] qp_store[SliceCols][QpAhead];
 
   always_ff @(posedge clk) begin
     if (fb.valid) begin
