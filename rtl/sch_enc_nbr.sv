@@ -308,7 +308,7 @@ module sch_enc_nbr
   logic      [QpW-1:0] head_qp;
   sch_kctx_t           head_k;
 
-  assign head_qp = head.n < BlockNumW'(QpAhead) ? blk.qp :
+  assign head_qp = head.n < BlockNumW'(QpAhead) ? cfg.fmt.qp_init :
       qp_store[head.slice_col][head.n[QpSlotW-1:0]];
 
   always_comb begin

@@ -96,6 +96,7 @@ module sch_enc_nbr_tb
     sch_blk_t                       pix;
     logic                           two;
     logic [QpW-1:0]                 qp_init;
+    logic [QpW-1:0]                 ingest_qp;
     sch_blk_t                       recon;
     sch_kctx_t                      k_left;
     logic [QpW-1:0]                 qp_ahead;
@@ -605,9 +606,11 @@ module sch_enc_nbr_tb
             for (int i = 0; i < BlockPixels; i++) begin
               block.pix[i] = random_pixel(depth10);
             end
-            block.two     = 1'($urandom());
-            block.qp_init = qp_init;
-            style         = content == 4 ? pick(0, 3) : content;
+            block.two       = 1'($urandom());
+            block.qp_init   = qp_init;
+            // an ingest QP that the store must ignore for QP_INIT
+            block.ingest_qp = QpW'($urandom());
+            style           = content == 4 ? pick(0, 3) : content;
             for (int i = 0; i < BlockPixels; i++) begin
               block.recon[i] = recon_pixel(
                   (column * slice_blocks + col) * BlockW + i % BlockW,
@@ -1001,7 +1004,7 @@ module sch_enc_nbr_tb
       blk.tag = plan[drive_index].tag;
       blk.pix = plan[drive_index].pix;
       blk.two = plan[drive_index].two;
-      blk.qp  = plan[drive_index].qp_init;
+      blk.qp  = plan[drive_index].ingest_qp;
     end
 
     schedule_feedback();
