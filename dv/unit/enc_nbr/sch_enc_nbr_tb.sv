@@ -408,24 +408,29 @@ module sch_enc_nbr_tb
   int bpp;
   int model_blocks;
 
-  // Slices of six lines are legal at every rate.
+  // Slices of six lines are legal at every rate. Mode 3 is a narrow frame of
+  // ten blocks a row, where the block above and two to the right lies eight
+  // blocks back, as block n - 8 does for the QP.
   task automatic full_rate_geometry();
     depth10      = SCH_HAS_10BIT && chance(50);
     bpp          = depth10 ? 10 : (chance(50) ? 6 : 8);
-    spr          = MaxSlicesPerRow;
+    spr          = FULL_RATE == 3 ? 2 : MaxSlicesPerRow;
     slice_blocks = 8;
-    last_blocks  = FULL_RATE == 2 ? 1 : 8;
-    pairs        = 3;
-    slice_rows   = 2;
-    col_first    = 0;
-    col_last     = spr - 1;
-    row_first    = 0;
-    row_last     = slice_rows - 1;
-    content      = $urandom() % 5;
+    case (FULL_RATE)
+      2:       last_blocks = 1;
+      3:       last_blocks = 2;
+      default: last_blocks = 8;
+    endcase
+    pairs      = FULL_RATE == 3 ? 12 : 3;
+    slice_rows = FULL_RATE == 3 ? 4 : 2;
+    col_first  = 0;
+    col_last   = spr - 1;
+    row_first  = 0;
+    row_last   = slice_rows - 1;
+    content    = $urandom() % 5;
   endtask
 
   // Legal configurations only, since the model refuses the others
-
   task automatic model_geometry();
     int slice_h;
     choose_geometry();
