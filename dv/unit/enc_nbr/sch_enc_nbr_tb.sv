@@ -19,7 +19,6 @@ module sch_enc_nbr_tb
   localparam int ToDpcm = 1;
   localparam int ToBp = 2;
   localparam int ToMp = 3;
-  localparam int WinBlocks = NbrWinCols / BlockW;
   localparam int QpAhead = 8;
   localparam int FeedbackLatency = 24;
   localparam int EvaluatorPeriod = 4;
