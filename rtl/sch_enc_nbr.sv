@@ -323,16 +323,18 @@ module sch_enc_nbr
   // Output register and fork
   // ===========================================================================
 
-  logic      [Consumers-1:0] pending;
-  logic      [Consumers-1:0] taken;
-  logic                      out_free;
-  sch_tag_t                  out_tag;
-  sch_blk_t                  out_pix;
-  logic                      out_two;
-  logic      [      QpW-1:0] out_qp;
-  logic                      out_above_valid;
-  logic      [          2:0] out_pred;
-  sch_kctx_t                 out_k;
+  logic      [Consumers-1:0]                pending;
+  logic      [Consumers-1:0]                taken;
+  logic                                     out_free;
+  sch_tag_t                                 out_tag;
+  sch_blk_t                                 out_pix;
+  logic                                     out_two;
+  logic      [      QpW-1:0]                out_qp;
+  logic                                     out_above_valid;
+  logic      [WinBlocks-1:0]                out_in_slice;
+  line_t     [          1:0][WinBlocks-1:0] out_above;
+  logic      [          2:0]                out_pred;
+  sch_kctx_t                                out_k;
 
   assign taken[ToXform] = xform.ready;
   assign taken[ToDpcm] = dpcm.ready;
@@ -360,8 +362,12 @@ module sch_enc_nbr
       out_two         <= blk.two;
       out_qp          <= head_qp;
       out_above_valid <= head.row != '0;
-      out_pred        <= head.row == '0 ? 3'd1 : pred_pick;
-      out_k           <= head_k;
+      for (int block = 0; block < WinBlocks; block++) begin
+        out_in_slice[block] <= head.row != '0 && 32'(head.col) + block >= 2 &&
+            32'(head.col) + block < 32'(head.slice_blocks) + 2;
+      end
+      out_pred <= head.row == '0 ? 3'd1 : pred_pick;
+      out_k    <= head_k;
     end
   end
 
@@ -369,13 +375,23 @@ module sch_enc_nbr
   // Outputs
   // ===========================================================================
 
+  // Columns outside the slice and block row 0 read as zero, so that RAM words
+  // never written since reset stay inside the store.
+  always_comb begin
+    for (int line = 0; line < 2; line++) begin
+      for (int block = 0; block < WinBlocks; block++) begin
+        out_above[line][block] = out_in_slice[block] ? window[line][block] : '0;
+      end
+    end
+  end
+
   assign xform.valid       = pending[ToXform];
   assign xform.tag         = out_tag;
   assign xform.pix         = out_pix;
   assign xform.two         = out_two;
   assign xform.qp          = out_qp;
   assign xform.above_valid = out_above_valid;
-  assign xform.above       = window;
+  assign xform.above       = out_above;
   assign xform.pred        = out_pred;
   assign xform.k           = out_k;
 
@@ -385,7 +401,7 @@ module sch_enc_nbr
   assign dpcm.two          = out_two;
   assign dpcm.qp           = out_qp;
   assign dpcm.above_valid  = out_above_valid;
-  assign dpcm.above        = window;
+  assign dpcm.above        = out_above;
   assign dpcm.pred         = out_pred;
   assign dpcm.k            = out_k;
 
@@ -395,7 +411,7 @@ module sch_enc_nbr
   assign bp.two            = out_two;
   assign bp.qp             = out_qp;
   assign bp.above_valid    = out_above_valid;
-  assign bp.above          = window;
+  assign bp.above          = out_above;
   assign bp.pred           = out_pred;
   assign bp.k              = out_k;
 

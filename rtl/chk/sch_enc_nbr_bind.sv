@@ -32,7 +32,7 @@ bind sch_enc_nbr sch_enc_nbr_chk #(
     .out_two         (out_two),
     .out_qp          (out_qp),
     .out_above_valid (out_above_valid),
-    .out_above       (window),
+    .out_above       (out_above),
     .out_pred        (out_pred),
     .out_k           (out_k)
 );

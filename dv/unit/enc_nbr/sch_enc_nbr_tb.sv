@@ -847,7 +847,7 @@ module sch_enc_nbr_tb
       end
       for (int j = 0; j < NbrWinCols; j++) begin
         for (int line = 0; line < 2; line++) begin
-          if (expected.in_slice[j] && above[line][j] !== expected.above[line][j]) begin
+          if (above[line][j] !== expected.above[line][j]) begin
             fail($sformatf(
                  "consumer %0d: %s line %0d window column %0d is %h, expected %h",
                  consumer,
