@@ -30,6 +30,7 @@ rtl/sch_ingest_lbuf.sv
 rtl/sch_ingest_blocks.sv
 rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
+rtl/sch_ev_bp.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv

@@ -1,0 +1,619 @@
+// =============================================================================
+// sch_ev_bp.sv : block-prediction candidate
+// =============================================================================
+
+module sch_ev_bp
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+#(
+    parameter bit SCH_HAS_10BIT = 1'b1
+) (
+    input logic           clk,
+    input logic           rst_n,
+          sch_nbr_if.dst  nbr,
+          sch_cfg_if.dst  cfg,
+          sch_cand_if.src cand
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  localparam int Comps = 3;
+  localparam int Groups = 4;
+  localparam int GroupPixels = BlockPixels / Groups;
+  localparam int Lines = 2;
+  localparam int Offsets = 32;
+  localparam int OffsetsPerPhase = 8;
+  localparam int Phases = Offsets / OffsetsPerPhase;
+  localparam int PhaseW = $clog2(Phases);
+  localparam int OffsetW = $clog2(Offsets);
+  localparam int WindowCols = Offsets + BlockW - 1;
+  localparam int PhaseCols = OffsetsPerPhase + BlockW - 1;
+  localparam int HeaderBits = 7;
+
+  localparam int WeightY = 12;
+  localparam int WeightCo = 2;
+  localparam int WeightCg = 3;
+
+  // sums of absolute differences, 8 columns of one line and then the block
+  localparam int DiffW = CW;
+  localparam int LineSadW = DiffW + 3;
+  localparam int SadW = LineSadW + 3;
+  localparam int KeyW = SadW + OffsetW;
+
+  // errors of in-range samples, their weighted squares and sums
+  localparam int ErrW = CW + 1;
+  localparam int PixelDistW = 2 * (ErrW - 1) + 5;
+  localparam int GroupDistW = PixelDistW + 2;
+
+  typedef sch_ycc_t [Lines-1:0][WindowCols-1:0] window_t;
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic signed [ErrW-1:0] err_t;
+  typedef err_t [Comps-1:0][BlockPixels-1:0] errors_t;
+  typedef sch_level_t [Comps-1:0][BlockPixels-1:0] levels_t;
+  typedef sch_val_t [Comps-1:0][BlockPixels-1:0] mapped_t;
+  typedef logic [Comps-1:0][Groups-1:0][GroupLenW-1:0] lengths_t;
+
+  // Search order: 0, -1, +1, -2, +2 and so on, so that the lowest key among
+  // equal sums is the smallest |o| with the negative offset first.
+  function automatic logic [OffsetW-1:0] rank_of(int index);
+    int offset;
+    offset = index - Offsets / 2;
+    if (offset < 0) return OffsetW'(-2 * offset - 1);
+    return OffsetW'(2 * offset);
+  endfunction
+
+  function automatic logic [OffsetW-1:0] index_of(logic [OffsetW-1:0] rank);
+    int half;
+    half = (int'(rank) + 1) >> 1;
+    return OffsetW'(rank[0] ? Offsets / 2 - half : Offsets / 2 + half);
+  endfunction
+
+  function automatic logic [DiffW-1:0] abs_diff(sch_smp_t a, sch_smp_t b);
+    sch_smp_t difference;
+    difference = a - b;
+    return (difference < 0) ? DiffW'(-difference) : DiffW'(difference);
+  endfunction
+
+  function automatic key_t lower(key_t a, key_t b);
+    return (b < a) ? b : a;
+  endfunction
+
+  function automatic logic [PixelDistW-1:0] pixel_dist(err_t error_y, err_t error_co,
+                                                       err_t error_cg);
+    logic [2*ErrW-1:0] square_y;
+    logic [2*ErrW-1:0] square_co;
+    logic [2*ErrW-1:0] square_cg;
+    square_y  = (2 * ErrW)'(error_y) * (2 * ErrW)'(error_y);
+    square_co = (2 * ErrW)'(error_co) * (2 * ErrW)'(error_co);
+    square_cg = (2 * ErrW)'(error_cg) * (2 * ErrW)'(error_cg);
+    return PixelDistW'(WeightY * square_y + WeightCo * square_co + WeightCg * square_cg);
+  endfunction
+
+  // ===========================================================================
+  // Pipeline control
+  // ===========================================================================
+
+  // Every stage moves only when the output register is free, so a stall
+  // holds the whole pipeline in place.
+  logic advance;
+  logic in_valid;
+  logic [PhaseW-1:0] phase;
+  logic last_phase;
+  logic in_slot;
+
+  assign advance    = !cand.valid || cand.ready;
+  assign last_phase = phase == PhaseW'(Phases - 1);
+  assign in_slot    = !in_valid || last_phase;
+  assign nbr.ready  = rst_n && advance && in_slot;
+
+  // ===========================================================================
+  // Input register
+  // ===========================================================================
+
+  // The block stays four clocks while one phase of eight offsets is searched
+  // per clock.
+  sch_blk_t            in_pix;
+  window_t             in_above;
+  logic                in_above_valid;
+  sch_tag_t            in_tag;
+  logic      [QpW-1:0] in_qp;
+  sch_kctx_t           in_k;
+  logic                in_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      phase    <= '0;
+    end else if (advance) begin
+      if (in_slot) begin
+        in_valid <= nbr.valid;
+        phase    <= '0;
+      end else begin
+        phase <= phase + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nbr.valid && nbr.ready) begin
+      in_pix         <= nbr.pix;
+      in_above_valid <= nbr.above_valid;
+      in_tag         <= nbr.tag;
+      in_qp          <= nbr.qp;
+      in_k           <= nbr.k;
+      in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
+      for (int line = 0; line < Lines; line++) begin
+        in_above[line] <= nbr.above[line][WindowCols-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Offsets of the phase
+  // ===========================================================================
+
+  logic [OffsetW-1:0] phase_rank [OffsetsPerPhase];
+  logic               phase_legal[OffsetsPerPhase];
+
+  // An offset is legal when its eight columns lie inside the slice. Only the
+  // two blocks on each side of the block matter, because |o| is at most 16.
+  always_comb begin
+    logic [BlockColW-1:0] blocks_right;
+    int                   room_left;
+    int                   room_right;
+    blocks_right = in_tag.slice_blocks - in_tag.col - 1'b1;
+    room_left    = (in_tag.col >= BlockColW'(2)) ? 2 * BlockW : BlockW * int'(in_tag.col);
+    room_right   = (blocks_right >= BlockColW'(2)) ? 2 * BlockW : BlockW * int'(blocks_right);
+    for (int m = 0; m < OffsetsPerPhase; m++) begin
+      int index;
+      int offset;
+      index = OffsetsPerPhase * int'(phase) + m;
+      offset = index - Offsets / 2;
+      phase_rank[m] = rank_of(index);
+      phase_legal[m] = offset >= -room_left && offset <= room_right &&
+          (in_above_valid || offset == 0);
+    end
+  end
+
+  // ===========================================================================
+  // Search stage 1: line sums
+  // ===========================================================================
+
+  sch_ycc_t [Lines-1:0][PhaseCols-1:0] phase_cols;
+  logic [LineSadW-1:0] line_sad_next[OffsetsPerPhase][Lines][Comps];
+
+  always_comb begin
+    for (int line = 0; line < Lines; line++) begin
+      for (int col = 0; col < PhaseCols; col++) begin
+        case (phase)
+          PhaseW'(0): phase_cols[line][col] = in_above[line][col];
+          PhaseW'(1): phase_cols[line][col] = in_above[line][OffsetsPerPhase+col];
+          PhaseW'(2): phase_cols[line][col] = in_above[line][2*OffsetsPerPhase+col];
+          default:    phase_cols[line][col] = in_above[line][3*OffsetsPerPhase+col];
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < OffsetsPerPhase; m++) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int comp = 0; comp < Comps; comp++) begin
+          line_sad_next[m][line][comp] = '0;
+          for (int j = 0; j < BlockW; j++) begin
+            line_sad_next[m][line][comp] = line_sad_next[m][line][comp] +
+                LineSadW'(abs_diff(get_comp(in_pix[BlockW*line+j], comp),
+                                   get_comp(phase_cols[line][m+j], comp)));
+          end
+        end
+      end
+    end
+  end
+
+  logic                s1_valid;
+  logic [  PhaseW-1:0] s1_phase;
+  logic [LineSadW-1:0] s1_line_sad[OffsetsPerPhase] [Lines][Comps];
+  logic [ OffsetW-1:0] s1_rank    [OffsetsPerPhase];
+  logic                s1_legal   [OffsetsPerPhase];
+  logic                s1_zero;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (advance) begin
+      s1_valid <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && in_valid) begin
+      s1_phase    <= phase;
+      s1_line_sad <= line_sad_next;
+      s1_rank     <= phase_rank;
+      s1_legal    <= phase_legal;
+      s1_zero     <= !in_above_valid;
+    end
+  end
+
+  // ===========================================================================
+  // Search stage 2: keys
+  // ===========================================================================
+
+  // Without a line pair above only offset 0 is legal, and its sum is taken as
+  // zero so that no unspecified column reaches the key.
+  key_t key_next[OffsetsPerPhase];
+
+  always_comb begin
+    for (int m = 0; m < OffsetsPerPhase; m++) begin
+      logic [SadW-1:0] sad;
+      sad = '0;
+      for (int line = 0; line < Lines; line++) begin
+        for (int comp = 0; comp < Comps; comp++) begin
+          sad = sad + SadW'(s1_line_sad[m][line][comp]);
+        end
+      end
+      if (!s1_legal[m]) begin
+        key_next[m] = '1;
+      end else if (s1_zero) begin
+        key_next[m] = {SadW'(0), s1_rank[m]};
+      end else begin
+        key_next[m] = {sad, s1_rank[m]};
+      end
+    end
+  end
+
+  logic              s2_valid;
+  logic [PhaseW-1:0] s2_phase;
+  key_t              s2_key   [OffsetsPerPhase];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else if (advance) begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s1_valid) begin
+      s2_phase <= s1_phase;
+      s2_key   <= key_next;
+    end
+  end
+
+  // ===========================================================================
+  // Search stage 3: lowest key
+  // ===========================================================================
+
+  // Illegal offsets carry the all-ones key, which no legal sum reaches.
+  // Offset 0 is always legal, so the block's lowest key is a legal one.
+  key_t phase_best;
+  key_t best_key;
+  logic best_done;
+
+  always_comb begin
+    key_t pair[4];
+    key_t quad[2];
+    for (int m = 0; m < 4; m++) begin
+      pair[m] = lower(s2_key[2*m], s2_key[2*m+1]);
+    end
+    quad[0]    = lower(pair[0], pair[1]);
+    quad[1]    = lower(pair[2], pair[3]);
+    phase_best = lower(quad[0], quad[1]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      best_done <= 1'b0;
+    end else if (advance) begin
+      best_done <= s2_valid && s2_phase == PhaseW'(Phases - 1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && s2_valid) begin
+      if (s2_phase == '0) begin
+        best_key <= phase_best;
+      end else begin
+        best_key <= lower(best_key, phase_best);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hold register
+  // ===========================================================================
+
+  // The next block enters the input register before the search ends, so the
+  // block and its window wait here until the offset is known.
+  sch_blk_t            hold_pix;
+  window_t             hold_above;
+  logic                hold_above_valid;
+  sch_tag_t            hold_tag;
+  logic      [QpW-1:0] hold_qp;
+  sch_kctx_t           hold_k;
+  logic                hold_depth10;
+
+  always_ff @(posedge clk) begin
+    if (advance && in_valid && last_phase) begin
+      hold_pix         <= in_pix;
+      hold_above       <= in_above;
+      hold_above_valid <= in_above_valid;
+      hold_tag         <= in_tag;
+      hold_qp          <= in_qp;
+      hold_k           <= in_k;
+      hold_depth10     <= in_depth10;
+    end
+  end
+
+  // ===========================================================================
+  // Reference stage
+  // ===========================================================================
+
+  logic     [OffsetW-1:0] best_index;
+  sch_blk_t               ref_next;
+
+  assign best_index = index_of(best_key[OffsetW-1:0]);
+
+  // a decoder predicts row 0 from the midpoints, so the candidate does too
+  always_comb begin
+    for (int i = 0; i < BlockPixels; i++) begin
+      ref_next[i] = '0;
+      for (int comp = 0; comp < Comps; comp++) begin
+        sch_smp_t value;
+        value = hold_above_valid ? get_comp(hold_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
+            comp_mid(comp, hold_depth10);
+        ref_next[i] = set_comp(ref_next[i], comp, value);
+      end
+    end
+  end
+
+  logic                    q1_valid;
+  sch_blk_t                q1_pix;
+  sch_blk_t                q1_ref;
+  logic                    q1_offered;
+  logic      [OffsetW-1:0] q1_index;
+  sch_tag_t                q1_tag;
+  logic      [    QpW-1:0] q1_qp;
+  sch_kctx_t               q1_k;
+  logic                    q1_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q1_valid <= 1'b0;
+    end else if (advance) begin
+      q1_valid <= best_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && best_done) begin
+      q1_pix     <= hold_pix;
+      q1_ref     <= ref_next;
+      q1_offered <= hold_above_valid;
+      q1_index   <= best_index;
+      q1_tag     <= hold_tag;
+      q1_qp      <= hold_qp;
+      q1_k       <= hold_k;
+      q1_depth10 <= hold_depth10;
+    end
+  end
+
+  // ===========================================================================
+  // Quantizer stage
+  // ===========================================================================
+
+  levels_t level_next;
+
+  always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        level_next[comp][i] = quant_pow2(get_comp(q1_pix[i], comp) - get_comp(q1_ref[i], comp),
+                                         shift_of(comp, q1_qp));
+      end
+    end
+  end
+
+  logic                    q2_valid;
+  sch_blk_t                q2_pix;
+  sch_blk_t                q2_ref;
+  levels_t                 q2_level;
+  logic                    q2_offered;
+  logic      [OffsetW-1:0] q2_index;
+  sch_tag_t                q2_tag;
+  logic      [    QpW-1:0] q2_qp;
+  sch_kctx_t               q2_k;
+  logic                    q2_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q2_valid <= 1'b0;
+    end else if (advance) begin
+      q2_valid <= q1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && q1_valid) begin
+      q2_pix     <= q1_pix;
+      q2_ref     <= q1_ref;
+      q2_level   <= level_next;
+      q2_offered <= q1_offered;
+      q2_index   <= q1_index;
+      q2_tag     <= q1_tag;
+      q2_qp      <= q1_qp;
+      q2_k       <= q1_k;
+      q2_depth10 <= q1_depth10;
+    end
+  end
+
+  // ===========================================================================
+  // Reconstruction and code lengths
+  // ===========================================================================
+
+  sch_blk_t recon_next;
+  errors_t  error_next;
+  mapped_t  mapped_next;
+  lengths_t length_next;
+
+  always_comb begin
+    for (int i = 0; i < BlockPixels; i++) begin
+      recon_next[i] = '0;
+    end
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        sch_smp_t recon;
+        recon = recon_pow2(get_comp(q2_ref[i], comp), q2_level[comp][i], shift_of(comp, q2_qp),
+                           comp, q2_depth10);
+        recon_next[i] = set_comp(recon_next[i], comp, recon);
+        error_next[comp][i] = ErrW'(get_comp(q2_pix[i], comp) - recon);
+        mapped_next[comp][i] = map_signed(q2_level[comp][i]);
+      end
+      for (int g = 0; g < Groups; g++) begin
+        length_next[comp][g] = '0;
+        for (int j = 0; j < GroupPixels; j++) begin
+          length_next[comp][g] = length_next[comp][g] +
+              GroupLenW'(gr_length(mapped_next[comp][GroupPixels*g+j], q2_k[comp][g], q2_depth10));
+        end
+      end
+    end
+  end
+
+  logic                    q3_valid;
+  sch_blk_t                q3_recon;
+  errors_t                 q3_error;
+  mapped_t                 q3_mapped;
+  lengths_t                q3_length;
+  logic                    q3_offered;
+  logic      [OffsetW-1:0] q3_index;
+  sch_tag_t                q3_tag;
+  logic      [    QpW-1:0] q3_qp;
+  sch_kctx_t               q3_k;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q3_valid <= 1'b0;
+    end else if (advance) begin
+      q3_valid <= q2_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && q2_valid) begin
+      q3_recon   <= recon_next;
+      q3_error   <= error_next;
+      q3_mapped  <= mapped_next;
+      q3_length  <= length_next;
+      q3_offered <= q2_offered;
+      q3_index   <= q2_index;
+      q3_tag     <= q2_tag;
+      q3_qp      <= q2_qp;
+      q3_k       <= q2_k;
+    end
+  end
+
+  // ===========================================================================
+  // Distortion and cost
+  // ===========================================================================
+
+  logic [GroupDistW-1:0] group_dist_next[Groups];
+  logic [     CostW-1:0] cost_next;
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_dist_next[g] = '0;
+      for (int j = 0; j < GroupPixels; j++) begin
+        group_dist_next[g] = group_dist_next[g] +
+            GroupDistW'(pixel_dist(q3_error[0][GroupPixels*g+j], q3_error[1][GroupPixels*g+j],
+                                   q3_error[2][GroupPixels*g+j]));
+      end
+    end
+    cost_next = CostW'(HeaderBits);
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int g = 0; g < Groups; g++) begin
+        cost_next = cost_next + CostW'(q3_length[comp][g]);
+      end
+    end
+  end
+
+  logic                       q4_valid;
+  sch_blk_t                   q4_recon;
+  logic      [GroupDistW-1:0] q4_group_dist[Groups];
+  logic      [     CostW-1:0] q4_cost;
+  mapped_t                    q4_mapped;
+  lengths_t                   q4_length;
+  logic                       q4_offered;
+  logic      [   OffsetW-1:0] q4_index;
+  sch_tag_t                   q4_tag;
+  logic      [       QpW-1:0] q4_qp;
+  sch_kctx_t                  q4_k;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q4_valid <= 1'b0;
+    end else if (advance) begin
+      q4_valid <= q3_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && q3_valid) begin
+      q4_recon      <= q3_recon;
+      q4_group_dist <= group_dist_next;
+      q4_cost       <= cost_next;
+      q4_mapped     <= q3_mapped;
+      q4_length     <= q3_length;
+      q4_offered    <= q3_offered;
+      q4_index      <= q3_index;
+      q4_tag        <= q3_tag;
+      q4_qp         <= q3_qp;
+      q4_k          <= q3_k;
+    end
+  end
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
+
+  sch_code_t             code_next;
+  logic      [DistW-1:0] dist_next;
+
+  always_comb begin
+    code_next         = '0;
+    code_next.mode    = ModeBp;
+    code_next.offset  = q4_index;
+    code_next.hdr_len = HdrLenW'(HeaderBits);
+    for (int comp = 0; comp < Comps; comp++) begin
+      code_next.comp[comp].val = q4_mapped[comp];
+      code_next.comp[comp].k   = q4_k[comp];
+      code_next.comp[comp].len = q4_length[comp];
+    end
+    dist_next = '0;
+    for (int g = 0; g < Groups; g++) begin
+      dist_next = dist_next + DistW'(q4_group_dist[g]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand.valid <= 1'b0;
+    end else if (advance) begin
+      cand.valid <= q4_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && q4_valid) begin
+      cand.tag        <= q4_tag;
+      cand.qp         <= q4_qp;
+      cand.offered    <= q4_offered;
+      cand.distortion <= dist_next;
+      cand.cost       <= q4_cost;
+      cand.code       <= code_next;
+      cand.recon      <= q4_recon;
+    end
+  end
+
+endmodule
