@@ -9,6 +9,7 @@ rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
+rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
@@ -24,6 +25,7 @@ rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_decide_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
+rtl/chk/sch_ev_bp_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
