@@ -51,6 +51,7 @@ module sch_ev_bp
   typedef logic [KeyW-1:0] key_t;
   typedef logic signed [ErrW-1:0] err_t;
   typedef err_t [Comps-1:0][BlockPixels-1:0] errors_t;
+  typedef logic [Comps-1:0][ShiftW-1:0] shifts_t;
   typedef sch_level_t [Comps-1:0][BlockPixels-1:0] levels_t;
   typedef sch_val_t [Comps-1:0][BlockPixels-1:0] mapped_t;
   typedef logic [Comps-1:0][Groups-1:0][GroupLenW-1:0] lengths_t;
@@ -377,6 +378,7 @@ module sch_ev_bp
   logic      [OffsetW-1:0] q1_index;
   sch_tag_t                q1_tag;
   logic      [    QpW-1:0] q1_qp;
+  shifts_t                 q1_shift;
   sch_kctx_t               q1_k;
   logic                    q1_depth10;
 
@@ -396,6 +398,9 @@ module sch_ev_bp
       q1_index   <= best_index;
       q1_tag     <= hold_tag;
       q1_qp      <= hold_qp;
+      for (int comp = 0; comp < Comps; comp++) begin
+        q1_shift[comp] <= shift_of(comp, hold_qp);
+      end
       q1_k       <= hold_k;
       q1_depth10 <= hold_depth10;
     end
@@ -410,8 +415,8 @@ module sch_ev_bp
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        level_next[comp][i] = quant_pow2(get_comp(q1_pix[i], comp) - get_comp(q1_ref[i], comp),
-                                         shift_of(comp, q1_qp));
+        level_next[comp][i] =
+            quant_pow2(get_comp(q1_pix[i], comp) - get_comp(q1_ref[i], comp), q1_shift[comp]);
       end
     end
   end
@@ -424,6 +429,7 @@ module sch_ev_bp
   logic      [OffsetW-1:0] q2_index;
   sch_tag_t                q2_tag;
   logic      [    QpW-1:0] q2_qp;
+  shifts_t                 q2_shift;
   sch_kctx_t               q2_k;
   logic                    q2_depth10;
 
@@ -444,6 +450,7 @@ module sch_ev_bp
       q2_index   <= q1_index;
       q2_tag     <= q1_tag;
       q2_qp      <= q1_qp;
+      q2_shift   <= q1_shift;
       q2_k       <= q1_k;
       q2_depth10 <= q1_depth10;
     end
@@ -454,7 +461,6 @@ module sch_ev_bp
   // ===========================================================================
 
   sch_blk_t recon_next;
-  errors_t  error_next;
   mapped_t  mapped_next;
   lengths_t length_next;
 
@@ -465,10 +471,9 @@ module sch_ev_bp
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
         sch_smp_t recon;
-        recon = recon_pow2(get_comp(q2_ref[i], comp), q2_level[comp][i], shift_of(comp, q2_qp),
-                           comp, q2_depth10);
+        recon = recon_pow2(get_comp(q2_ref[i], comp), q2_level[comp][i], q2_shift[comp], comp,
+                           q2_depth10);
         recon_next[i] = set_comp(recon_next[i], comp, recon);
-        error_next[comp][i] = ErrW'(get_comp(q2_pix[i], comp) - recon);
         mapped_next[comp][i] = map_signed(q2_level[comp][i]);
       end
       for (int g = 0; g < Groups; g++) begin
@@ -483,7 +488,7 @@ module sch_ev_bp
 
   logic                    q3_valid;
   sch_blk_t                q3_recon;
-  errors_t                 q3_error;
+  sch_blk_t                q3_pix;
   mapped_t                 q3_mapped;
   lengths_t                q3_length;
   logic                    q3_offered;
@@ -503,7 +508,7 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (advance && q2_valid) begin
       q3_recon   <= recon_next;
-      q3_error   <= error_next;
+      q3_pix     <= q2_pix;
       q3_mapped  <= mapped_next;
       q3_length  <= length_next;
       q3_offered <= q2_offered;
@@ -518,16 +523,24 @@ module sch_ev_bp
   // Distortion and cost
   // ===========================================================================
 
-  logic [GroupDistW-1:0] group_dist_next[Groups];
-  logic [     CostW-1:0] cost_next;
+  errors_t                  error_now;
+  logic    [GroupDistW-1:0] group_dist_next[Groups];
+  logic    [     CostW-1:0] cost_next;
 
   always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        error_now[comp][i] = ErrW'(get_comp(q3_pix[i], comp) - get_comp(q3_recon[i], comp));
+      end
+    end
     for (int g = 0; g < Groups; g++) begin
       group_dist_next[g] = '0;
       for (int j = 0; j < GroupPixels; j++) begin
-        group_dist_next[g] = group_dist_next[g] +
-            GroupDistW'(pixel_dist(q3_error[0][GroupPixels*g+j], q3_error[1][GroupPixels*g+j],
-                                   q3_error[2][GroupPixels*g+j]));
+        group_dist_next[g] = group_dist_next[g] + GroupDistW'(pixel_dist(
+          error_now[0][GroupPixels*g+j],
+          error_now[1][GroupPixels*g+j],
+          error_now[2][GroupPixels*g+j]
+        ));
       end
     end
     cost_next = CostW'(HeaderBits);

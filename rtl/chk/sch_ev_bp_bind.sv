@@ -18,7 +18,7 @@ bind sch_ev_bp sch_ev_bp_chk #(
     .best_key       (best_key),
     .err_valid      (q3_valid),
     .err_qp         (q3_qp),
-    .err_value      (q3_error),
+    .err_value      (error_now),
     .cand_valid     (cand.valid),
     .cand_ready     (cand.ready),
     .cand_tag       (cand.tag),
