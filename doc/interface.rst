@@ -266,9 +266,11 @@ hold.
 
 * ``FRAME_W`` is a multiple of 8 from 64 to 1,920, and ``FRAME_H`` is even,
   from 2 to 2,160 and a multiple of ``SLICE_H``.
-* ``SLICE_W`` is a multiple of 8 from 64 to 1,920, and ``SLICE_H`` is even and
-  at least the smallest height for its width and rate (slice format
-  specification, section 6.1).
+* ``SLICE_W`` is a multiple of 8 from 64 to 1,920 and at most ``FRAME_W``,
+  and ``SLICE_H`` is even and at least the smallest height for its width and
+  rate (slice format specification, section 6.1). A slice wider than the
+  frame is refused because its zero fill would exceed what the write path
+  can send.
 * Depth and rate are one of 8-bit at 6 or 8 bpp and 10-bit at 10 bpp, and
   10-bit is present in the build.
 * ``QP_INIT`` is at most ``QP_MAX``.

@@ -173,6 +173,7 @@ module sch_regs_cfg
   logic [1:0] rate;
   logic       frame_w_ok;
   logic       slice_w_ok;
+  logic       slice_fits;
   logic       rate_ok;
   logic       slice_h_ok;
   logic       frame_h_ok;
@@ -187,6 +188,7 @@ module sch_regs_cfg
   assign rate = 2'(rate_index(depth10, bpp));
   assign frame_w_ok = width_ok(frame_w);
   assign slice_w_ok = width_ok(slice_w);
+  assign slice_fits = slice_w <= frame_w;
   assign rate_ok = depth10 ? SCH_HAS_10BIT && bpp == 4'd10 : bpp == 4'd6 || bpp == 4'd8;
   assign slice_h_ok = !slice_h[0] && blocks_q >= BLOCKS_W'(min_slice_blocks(rate));
   assign frame_h_ok = !frame_h[0] && frame_h >= DimW'(2) && frame_h <= DimW'(MaxFrameH)
@@ -194,8 +196,8 @@ module sch_regs_cfg
   assign qp_ok = qp_init <= qp_max(depth10);
   assign window_ok = !win.partial || (win.win_col0 <= win.win_col1 && win.win_col1 < spr_q
       && win.win_row0 <= win.win_row1 && DimW'(win.win_row1) < quotient_q);
-  assign legal_next = frame_w_ok && slice_w_ok && rate_ok && slice_h_ok && frame_h_ok && qp_ok
-      && window_ok;
+  assign legal_next = frame_w_ok && slice_w_ok && slice_fits && rate_ok && slice_h_ok
+      && frame_h_ok && qp_ok && window_ok;
 
   // ===========================================================================
   // Results

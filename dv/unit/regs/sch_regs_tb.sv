@@ -222,6 +222,9 @@ module sch_regs_tb #(
     if (value.slice_w % 8 != 0 || value.slice_w < 64 || value.slice_w > 1920) begin
       return 1'b0;
     end
+    if (value.slice_w > value.frame_w) begin
+      return 1'b0;
+    end
     if (value.depth10 ? !(SCH_HAS_10BIT && value.bpp == 10) : !(value.bpp == 6 || value.bpp == 8))
     begin
       return 1'b0;
@@ -866,6 +869,20 @@ module sch_regs_tb #(
     end
   endtask
 
+  // COMMIT of an illegal configuration must set CFG_REFUSED.
+  task automatic commit_refused(input config_t value);
+    write_config(value);
+    apb_write(ADDR_IRQ_STATUS, 32'h1FFF);
+    settle();
+    apb_write(ADDR_CTRL, 32'h8);
+    settle();
+    apb_read(ADDR_IRQ_STATUS);
+    wait_apb();
+    if (!read_results[$][EVENT_CFG_REFUSED]) begin
+      fail($sformatf("COMMIT of %p did not set CFG_REFUSED", value));
+    end
+  endtask
+
   // Smallest SLICE_H per SLICE_W and rate, from the slice format table
   task automatic smallest_slices();
     int widths[] = '{64, 72, 80, 88, 96, 136, 144, 160, 168, 480};
@@ -922,6 +939,12 @@ module sch_regs_tb #(
     value.slice_w = 1920;
     legality_case(value);
     value.slice_w = 1928;
+    legality_case(value);
+    // a slice wider than the frame is refused, one as wide is not
+    value = make_config(480, 1080, 488, 108, 1'b0, 8, 4);
+    legality_case(value);
+    commit_refused(value);
+    value.slice_w = 480;
     legality_case(value);
     value = base;
     value.frame_h = 2160;
