@@ -45,7 +45,6 @@ module sch_ev_bp
   // errors of in-range samples, their weighted squares and sums
   localparam int ErrW = CW + 1;
   localparam int PixelDistW = 2 * (ErrW - 1) + 5;
-  localparam int GroupDistW = PixelDistW + 2;
 
   typedef sch_ycc_t [Lines-1:0][WindowCols-1:0] window_t;
   typedef logic [KeyW-1:0] key_t;
@@ -114,7 +113,9 @@ module sch_ev_bp
   // ===========================================================================
 
   // The block stays four clocks while one phase of eight offsets is searched
-  // per clock.
+  // per clock. The window rotates by eight columns a phase, so that every
+  // phase reads its columns from the same flops and no phase mux sits in
+  // front of the adder trees.
   sch_blk_t            in_pix;
   window_t             in_above;
   logic                in_above_valid;
@@ -145,8 +146,19 @@ module sch_ev_bp
       in_qp          <= nbr.qp;
       in_k           <= nbr.k;
       in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (nbr.valid && nbr.ready) begin
       for (int line = 0; line < Lines; line++) begin
         in_above[line] <= nbr.above[line][WindowCols-1:0];
+      end
+    end else if (advance && in_valid && !last_phase) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int col = 0; col < WindowCols; col++) begin
+          in_above[line][col] <= in_above[line][(col+OffsetsPerPhase)%WindowCols];
+        end
       end
     end
   end
@@ -182,19 +194,12 @@ module sch_ev_bp
   // Search stage 1: line sums
   // ===========================================================================
 
-  sch_ycc_t [Lines-1:0][PhaseCols-1:0] phase_cols;
-  logic [LineSadW-1:0] line_sad_next[OffsetsPerPhase][Lines][Comps];
+  sch_ycc_t [   Lines-1:0][PhaseCols-1:0] phase_cols;
+  logic     [LineSadW-1:0]                line_sad_next[OffsetsPerPhase][Lines][Comps];
 
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
-      for (int col = 0; col < PhaseCols; col++) begin
-        case (phase)
-          PhaseW'(0): phase_cols[line][col] = in_above[line][col];
-          PhaseW'(1): phase_cols[line][col] = in_above[line][OffsetsPerPhase+col];
-          PhaseW'(2): phase_cols[line][col] = in_above[line][2*OffsetsPerPhase+col];
-          default:    phase_cols[line][col] = in_above[line][3*OffsetsPerPhase+col];
-        endcase
-      end
+      phase_cols[line] = in_above[line][PhaseCols-1:0];
     end
   end
 
@@ -339,8 +344,12 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (advance && in_valid && last_phase) begin
-      hold_pix         <= in_pix;
-      hold_above       <= in_above;
+      hold_pix <= in_pix;
+      for (int line = 0; line < Lines; line++) begin
+        for (int col = 0; col < WindowCols; col++) begin
+          hold_above[line][col] <= in_above[line][(col+WindowCols-(Phases-1)*OffsetsPerPhase)%WindowCols];
+        end
+      end
       hold_above_valid <= in_above_valid;
       hold_tag         <= in_tag;
       hold_qp          <= in_qp;
@@ -523,8 +532,10 @@ module sch_ev_bp
   // Distortion and cost
   // ===========================================================================
 
+  // The pixel distortions are summed in the output stage, because the
+  // squares leave no time for the sum here.
   errors_t                  error_now;
-  logic    [GroupDistW-1:0] group_dist_next[Groups];
+  logic    [PixelDistW-1:0] pixel_dist_next[BlockPixels];
   logic    [     CostW-1:0] cost_next;
 
   always_comb begin
@@ -533,15 +544,8 @@ module sch_ev_bp
         error_now[comp][i] = ErrW'(get_comp(q3_pix[i], comp) - get_comp(q3_recon[i], comp));
       end
     end
-    for (int g = 0; g < Groups; g++) begin
-      group_dist_next[g] = '0;
-      for (int j = 0; j < GroupPixels; j++) begin
-        group_dist_next[g] = group_dist_next[g] + GroupDistW'(pixel_dist(
-          error_now[0][GroupPixels*g+j],
-          error_now[1][GroupPixels*g+j],
-          error_now[2][GroupPixels*g+j]
-        ));
-      end
+    for (int i = 0; i < BlockPixels; i++) begin
+      pixel_dist_next[i] = pixel_dist(error_now[0][i], error_now[1][i], error_now[2][i]);
     end
     cost_next = CostW'(HeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin
@@ -553,7 +557,7 @@ module sch_ev_bp
 
   logic                       q4_valid;
   sch_blk_t                   q4_recon;
-  logic      [GroupDistW-1:0] q4_group_dist[Groups];
+  logic      [PixelDistW-1:0] q4_pixel_dist[BlockPixels];
   logic      [     CostW-1:0] q4_cost;
   mapped_t                    q4_mapped;
   lengths_t                   q4_length;
@@ -574,7 +578,7 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (advance && q3_valid) begin
       q4_recon      <= q3_recon;
-      q4_group_dist <= group_dist_next;
+      q4_pixel_dist <= pixel_dist_next;
       q4_cost       <= cost_next;
       q4_mapped     <= q3_mapped;
       q4_length     <= q3_length;
@@ -604,8 +608,8 @@ module sch_ev_bp
       code_next.comp[comp].len = q4_length[comp];
     end
     dist_next = '0;
-    for (int g = 0; g < Groups; g++) begin
-      dist_next = dist_next + DistW'(q4_group_dist[g]);
+    for (int i = 0; i < BlockPixels; i++) begin
+      dist_next = dist_next + DistW'(q4_pixel_dist[i]);
     end
   end
 
