@@ -8,3 +8,5 @@ rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_ev_bp_bind.sv
 dv/unit/ev_bp/sch_ev_bp_tb.sv
+dv/unit/ev_bp/sch_ev_bp_model.cpp
+dv/model/sch_model.cpp

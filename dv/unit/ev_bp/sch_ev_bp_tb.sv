@@ -7,7 +7,8 @@ module sch_ev_bp_tb
   import sch_pred_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int BLOCKS        = 6000
+    parameter int BLOCKS        = 6000,
+    parameter int MODEL_BLOCKS  = 3000
 );
 
   localparam int PhaseBlocks = 250;
@@ -94,6 +95,7 @@ module sch_ev_bp_tb
     bit               edge_positive;
     bit               escape;
     int unsigned      taken_at;
+    bit               from_model;
   } cand_t;
 
   // samples are in range, so only the low bits of each integer are kept
@@ -390,6 +392,197 @@ module sch_ev_bp_tb
   endtask
 
   // ===========================================================================
+  // Model-encoded frames
+  // ===========================================================================
+
+  import "DPI-C" function int ev_bp_model_frame(
+    input int frame_w,
+    input int frame_h,
+    input int slice_w,
+    input int slice_h,
+    input int depth,
+    input int bpp,
+    input int qp_init,
+    input int kind,
+    input int seed
+  );
+  import "DPI-C" function int ev_bp_model_min_slice_h(
+    input int slice_w,
+    input int depth,
+    input int bpp
+  );
+  import "DPI-C" function int ev_bp_model_field(
+    input int block,
+    input int field,
+    input int a,
+    input int b,
+    input int c
+  );
+
+  typedef enum int {
+    FieldSlice,
+    FieldSliceRow,
+    FieldSliceCol,
+    FieldN,
+    FieldNb,
+    FieldBlockRow,
+    FieldX0,
+    FieldWidth,
+    FieldQp,
+    FieldKIn,
+    FieldHasAbove,
+    FieldAbove,
+    FieldAboveInside,
+    FieldSource,
+    FieldBpOffered,
+    FieldBpOffset,
+    FieldBpLevel,
+    FieldBpRecon,
+    FieldBpHeader,
+    FieldBpGroup,
+    FieldBpBits,
+    FieldBpDistLow,
+    FieldBpDistHigh
+  } field_e;
+
+  context_t    model_contexts      [$];
+  cand_t       model_expected      [$];
+  int unsigned model_frames = 0;
+  int unsigned model_offered = 0;
+  int unsigned model_rows_zero = 0;
+  int unsigned model_narrow = 0;
+  int unsigned model_last_8 = 0;
+
+  function automatic int field(int block, field_e which, int a = 0, int b = 0, int c = 0);
+    return ev_bp_model_field(block, int'(which), a, b, c);
+  endfunction
+
+  // Context and block-prediction candidate of one block of the last frame
+  task automatic model_block(input int index, input int slice_w, output context_t ctx,
+                             output cand_t exp);
+    int     blocks;
+    int     col;
+    longint distortion;
+    blocks = field(index, FieldWidth) / BlockW;
+    model_narrow += int'(blocks == 8);
+    model_last_8 += int'(blocks == 1);
+    col                  = field(index, FieldX0) / BlockW;
+
+    ctx.tag              = '0;
+    ctx.tag.slice        = SliceIdxW'(field(index, FieldSlice));
+    ctx.tag.slice_col    = SliceColW'(field(index, FieldSliceCol));
+    ctx.tag.slice_row    = SliceRowW'(field(index, FieldSliceRow));
+    ctx.tag.col          = BlockColW'(col);
+    ctx.tag.slice_x0     = BlockColW'(field(index, FieldSliceCol) * slice_w / BlockW);
+    ctx.tag.slice_blocks = BlockColW'(blocks);
+    ctx.tag.row          = BlockRowW'(field(index, FieldBlockRow));
+    ctx.tag.n            = BlockNumW'(field(index, FieldN));
+    ctx.tag.nb           = BlockNumW'(field(index, FieldNb));
+    ctx.tag.seg_first    = col == 0;
+    ctx.tag.seg_last     = col == blocks - 1;
+    ctx.tag.slice_last   = field(index, FieldN) == field(index, FieldNb) - 1;
+    ctx.depth            = depth;
+    ctx.qp               = QpW'(field(index, FieldQp));
+    ctx.above_valid      = field(index, FieldHasAbove) != 0;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        ctx.k[comp][g] = field(index, FieldKIn, comp, g);
+      end
+      for (int i = 0; i < 16; i++) begin
+        ctx.src[comp][i] = field(index, FieldSource, comp, i);
+      end
+      for (int line = 0; line < 2; line++) begin
+        for (int column = 0; column < WindowCols; column++) begin
+          ctx.above[line][column][comp] = (ctx.above_valid && field(index, FieldAboveInside, column)
+                                           != 0) ? field(index, FieldAbove, line, comp, column) : 0;
+        end
+      end
+    end
+
+    exp              = '{default: 0};
+    exp.tag          = ctx.tag;
+    exp.qp           = ctx.qp;
+    exp.offered      = field(index, FieldBpOffered) != 0;
+    exp.from_model   = 1'b1;
+    exp.offset       = field(index, FieldBpOffset);
+    exp.code         = '0;
+    exp.code.mode    = ModeBp;
+    exp.code.offset  = 5'(exp.offset + 16);
+    exp.code.hdr_len = HdrLenW'(field(index, FieldBpHeader));
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int i = 0; i < 16; i++) begin
+        exp.code.comp[comp].val[i] = ValW'(field(index, FieldBpLevel, comp, i));
+      end
+      for (int g = 0; g < 4; g++) begin
+        exp.code.comp[comp].k[g]   = KW'(ctx.k[comp][g]);
+        exp.code.comp[comp].len[g] = GroupLenW'(field(index, FieldBpGroup, comp, g));
+      end
+    end
+    for (int i = 0; i < 16; i++) begin
+      exp.recon[i] = sch_ycc_t'(field(index, FieldBpRecon, i));
+    end
+    distortion     = {32'(field(index, FieldBpDistHigh)), 32'(field(index, FieldBpDistLow))};
+    exp.distortion = DistW'(distortion);
+    exp.cost       = CostW'(field(index, FieldBpBits));
+  endtask
+
+  // Encodes a frame of random legal geometry and queues its blocks
+  task automatic model_frame();
+    int       slice_w;
+    int       frame_w;
+    int       slice_h;
+    int       frame_h;
+    int       bpp;
+    int       blocks;
+    context_t ctx;
+    cand_t    exp;
+    case ($urandom() % 4)
+      0: slice_w = 64;
+      1: slice_w = 8 * draw(9, 20);
+      default: slice_w = 8 * draw(8, 32);
+    endcase
+    case ($urandom() % 4)
+      0: frame_w = slice_w;
+      1: frame_w = slice_w * draw(1, 3) + 8;
+      default: frame_w = slice_w * draw(1, 3) + 8 * draw(0, slice_w / 8 - 1);
+    endcase
+    if (frame_w > 384) frame_w = slice_w;
+    bpp = (depth == 10) ? 10 : (chance(50) ? 6 : 8);
+    slice_h = ev_bp_model_min_slice_h(slice_w, depth, bpp) + 2 * draw(0, 2);
+    frame_h = slice_h * draw(1, 2);
+    blocks = ev_bp_model_frame(
+        frame_w,
+        frame_h,
+        slice_w,
+        slice_h,
+        depth,
+        bpp,
+        draw(
+            0, 2 * depth - 1
+        ),
+        int'(model_frames % 5),
+        int'($urandom())
+    );
+    if (blocks <= 0) begin
+      fail($sformatf(
+           "model refused %0dx%0d with %0dx%0d slices at %0d bpp",
+           frame_w,
+           frame_h,
+           slice_w,
+           slice_h,
+           bpp
+           ));
+      return;
+    end
+    model_frames++;
+    for (int index = 0; index < blocks; index++) begin
+      model_block(index, slice_w, ctx, exp);
+      model_contexts.push_back(ctx);
+      model_expected.push_back(exp);
+    end
+  endtask
+
+  // ===========================================================================
   // Driving the port
   // ===========================================================================
 
@@ -432,7 +625,10 @@ module sch_ev_bp_tb
   // ===========================================================================
 
   cand_t       expected             [ $];
+  cand_t       model_taken          [ $];
   context_t    pending              [ $];
+  cand_t       pending_model        [ $];
+  bit          model_mode = 1'b0;
   int          pending_kind;
   int unsigned errors = 0;
   int unsigned accepted = 0;
@@ -464,31 +660,38 @@ module sch_ev_bp_tb
     end
   endtask
 
+  // The model forms no block-prediction candidate without a line pair above,
+  // so only the flag is compared there.
   task automatic compare(input cand_t exp);
+    string source;
+    source = exp.from_model ? "model" : "reference";
     if (cand.tag !== exp.tag || cand.qp !== exp.qp || cand.offered !== exp.offered) begin
       fail($sformatf(
-           "tag, qp or offered differ (offered %b, expected %b)", cand.offered, exp.offered));
+           "%s: tag, qp or offered differ (offered %b, expected %b)",
+           source,
+           cand.offered,
+           exp.offered
+           ));
+      return;
+    end
+    if (exp.from_model && !exp.offered) begin
       return;
     end
     if (cand.code.offset !== exp.code.offset) begin
-      fail($sformatf(
-           "offset %0d, expected %0d (sum %0d)",
-           int'(cand.code.offset) - 16,
-           exp.offset,
-           exp.sad_best
+      fail($sformatf("%s: offset %0d, expected %0d", source, int'(cand.code.offset) - 16, exp.offset
            ));
     end
     if (cand.code !== exp.code) begin
-      fail($sformatf("code %h, expected %h", cand.code, exp.code));
+      fail($sformatf("%s: code %h, expected %h", source, cand.code, exp.code));
     end
     if (cand.recon !== exp.recon) begin
-      fail($sformatf("recon %h, expected %h", cand.recon, exp.recon));
+      fail($sformatf("%s: recon %h, expected %h", source, cand.recon, exp.recon));
     end
     if (cand.distortion !== exp.distortion) begin
-      fail($sformatf("distortion %0d, expected %0d", cand.distortion, exp.distortion));
+      fail($sformatf("%s: distortion %0d, expected %0d", source, cand.distortion, exp.distortion));
     end
     if (cand.cost !== exp.cost) begin
-      fail($sformatf("cost %0d, expected %0d", cand.cost, exp.cost));
+      fail($sformatf("%s: cost %0d, expected %0d", source, cand.cost, exp.cost));
     end
   endtask
 
@@ -517,6 +720,7 @@ module sch_ev_bp_tb
   task automatic sample ();
     if (!rst_n) begin
       expected.delete();
+      model_taken.delete();
       return;
     end
 
@@ -533,7 +737,17 @@ module sch_ev_bp_tb
       exp.taken_at = cycle;
       note_expected(exp, pending[0], pending_kind == 2);
       expected.push_back(exp);
-      void'(pending.pop_front());
+      if (pending_model.size() != 0) begin
+        exp = pending_model[0];
+        model_taken.push_back(exp);
+        model_offered += int'(exp.offered);
+        model_rows_zero += int'(!exp.offered);
+      end else begin
+        exp.from_model = 1'b0;
+        model_taken.push_back(exp);
+      end
+      pending.delete();
+      pending_model.delete();
       accepted++;
     end
 
@@ -543,8 +757,11 @@ module sch_ev_bp_tb
         fail("candidate without a block");
       end else begin
         cand_t exp;
-        exp = expected.pop_front();
+        cand_t model_exp;
+        exp       = expected.pop_front();
+        model_exp = model_taken.pop_front();
         compare(exp);
+        if (model_exp.from_model) compare(model_exp);
         if (cycle - exp.taken_at > latency_max) latency_max = cycle - exp.taken_at;
         if (free_flow && cycle - exp.taken_at > latency_free_max) begin
           latency_free_max = cycle - exp.taken_at;
@@ -582,10 +799,18 @@ module sch_ev_bp_tb
   // The next context goes to the port and waits in pending until taken.
   task automatic new_block();
     context_t ctx;
-    pending_kind = int'($urandom() % 5);
-    random_context(ctx, qp_sweep, pending_kind);
-    if (qp_sweep >= 0) qp_sweep = (qp_sweep + 1) % (2 * depth);
     pending.delete();
+    pending_model.delete();
+    if (model_mode) begin
+      if (model_contexts.size() == 0) model_frame();
+      ctx          = model_contexts.pop_front();
+      pending_kind = -1;
+      pending_model.push_back(model_expected.pop_front());
+    end else begin
+      pending_kind = int'($urandom() % 5);
+      random_context(ctx, qp_sweep, pending_kind);
+      if (qp_sweep >= 0) qp_sweep = (qp_sweep + 1) % (2 * depth);
+    end
     pending.push_back(ctx);
     put_context(ctx);
   endtask
@@ -742,6 +967,20 @@ module sch_ev_bp_tb
       qp_sweep = -1;
     end
 
+    // model-encoded frames at each depth
+    model_mode = 1'b1;
+    for (int d = 0; d < (SCH_HAS_10BIT ? 2 : 1); d++) begin
+      set_depth(d == 0 ? 8 : 10);
+      model_contexts.delete();
+      model_expected.delete();
+      for (int b = accepted; accepted < b + MODEL_BLOCKS / (SCH_HAS_10BIT ? 2 : 1);) begin
+        if (model_contexts.size() == 0 && !nbr.valid) new_phase();
+        step(1'b1);
+      end
+      drain();
+    end
+    model_mode   = 1'b0;
+
     random_start = accepted;
     while (accepted < random_start + BLOCKS) begin
       set_depth((SCH_HAS_10BIT && chance(50)) ? 10 : 8);
@@ -783,14 +1022,24 @@ module sch_ev_bp_tb
       if (tie_magnitude[magnitude] == 0)
         fail($sformatf("no tie at offsets -%0d and +%0d", magnitude, magnitude));
     end
+    if (MODEL_BLOCKS > 0 && (model_offered == 0 || model_rows_zero == 0 || model_narrow == 0 ||
+                             model_last_8 == 0)) begin
+      fail($sformatf(
+           "model blocks too few: %0d offered, %0d in row 0, %0d in 64-pixel and %0d in 8-pixel slices",
+           model_offered,
+           model_rows_zero,
+           model_narrow,
+           model_last_8
+           ));
+    end
     if (latency_free_max > LatencyLimit) begin
       fail($sformatf("candidate %0d clocks after its block", latency_free_max));
     end
     if (errors == 0) begin
       $display(
-          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d/%0d ties, %0d escapes, %0d resets, latency %0d clocks free-flowing, %0d at most",
-          accepted, offered_blocks, negative_ties, positive_ties, escapes, resets,
-          latency_free_max, latency_max);
+          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d model blocks from %0d frames (%0d offered), %0d/%0d ties, %0d escapes, %0d resets, latency %0d clocks free-flowing, %0d at most",
+          accepted, offered_blocks, model_offered + model_rows_zero, model_frames, model_offered,
+          negative_ties, positive_ties, escapes, resets, latency_free_max, latency_max);
     end else begin
       $display("FAIL sch_ev_bp_tb: %0d errors", errors);
     end
