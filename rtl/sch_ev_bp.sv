@@ -359,7 +359,7 @@ module sch_ev_bp
   end
 
   // ===========================================================================
-  // Reference stage
+  // Reference and quantizer stage
   // ===========================================================================
 
   logic     [OffsetW-1:0] best_index;
@@ -380,9 +380,29 @@ module sch_ev_bp
     end
   end
 
+  shifts_t shift_now;
+
+  always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      shift_now[comp] = shift_of(comp, hold_qp);
+    end
+  end
+
+  levels_t level_next;
+
+  always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        level_next[comp][i] =
+            quant_pow2(get_comp(hold_pix[i], comp) - get_comp(ref_next[i], comp), shift_now[comp]);
+      end
+    end
+  end
+
   logic                    q1_valid;
   sch_blk_t                q1_pix;
   sch_blk_t                q1_ref;
+  levels_t                 q1_level;
   logic                    q1_offered;
   logic      [OffsetW-1:0] q1_index;
   sch_tag_t                q1_tag;
@@ -403,65 +423,14 @@ module sch_ev_bp
     if (advance && best_done) begin
       q1_pix     <= hold_pix;
       q1_ref     <= ref_next;
+      q1_level   <= level_next;
       q1_offered <= hold_above_valid;
       q1_index   <= best_index;
       q1_tag     <= hold_tag;
       q1_qp      <= hold_qp;
-      for (int comp = 0; comp < Comps; comp++) begin
-        q1_shift[comp] <= shift_of(comp, hold_qp);
-      end
+      q1_shift   <= shift_now;
       q1_k       <= hold_k;
       q1_depth10 <= hold_depth10;
-    end
-  end
-
-  // ===========================================================================
-  // Quantizer stage
-  // ===========================================================================
-
-  levels_t level_next;
-
-  always_comb begin
-    for (int comp = 0; comp < Comps; comp++) begin
-      for (int i = 0; i < BlockPixels; i++) begin
-        level_next[comp][i] =
-            quant_pow2(get_comp(q1_pix[i], comp) - get_comp(q1_ref[i], comp), q1_shift[comp]);
-      end
-    end
-  end
-
-  logic                    q2_valid;
-  sch_blk_t                q2_pix;
-  sch_blk_t                q2_ref;
-  levels_t                 q2_level;
-  logic                    q2_offered;
-  logic      [OffsetW-1:0] q2_index;
-  sch_tag_t                q2_tag;
-  logic      [    QpW-1:0] q2_qp;
-  shifts_t                 q2_shift;
-  sch_kctx_t               q2_k;
-  logic                    q2_depth10;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      q2_valid <= 1'b0;
-    end else if (advance) begin
-      q2_valid <= q1_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && q1_valid) begin
-      q2_pix     <= q1_pix;
-      q2_ref     <= q1_ref;
-      q2_level   <= level_next;
-      q2_offered <= q1_offered;
-      q2_index   <= q1_index;
-      q2_tag     <= q1_tag;
-      q2_qp      <= q1_qp;
-      q2_shift   <= q1_shift;
-      q2_k       <= q1_k;
-      q2_depth10 <= q1_depth10;
     end
   end
 
@@ -480,51 +449,51 @@ module sch_ev_bp
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
         sch_smp_t recon;
-        recon = recon_pow2(get_comp(q2_ref[i], comp), q2_level[comp][i], q2_shift[comp], comp,
-                           q2_depth10);
+        recon = recon_pow2(get_comp(q1_ref[i], comp), q1_level[comp][i], q1_shift[comp], comp,
+                           q1_depth10);
         recon_next[i] = set_comp(recon_next[i], comp, recon);
-        mapped_next[comp][i] = map_signed(q2_level[comp][i]);
+        mapped_next[comp][i] = map_signed(q1_level[comp][i]);
       end
       for (int g = 0; g < Groups; g++) begin
         length_next[comp][g] = '0;
         for (int j = 0; j < GroupPixels; j++) begin
           length_next[comp][g] = length_next[comp][g] +
-              GroupLenW'(gr_length(mapped_next[comp][GroupPixels*g+j], q2_k[comp][g], q2_depth10));
+              GroupLenW'(gr_length(mapped_next[comp][GroupPixels*g+j], q1_k[comp][g], q1_depth10));
         end
       end
     end
   end
 
-  logic                    q3_valid;
-  sch_blk_t                q3_recon;
-  sch_blk_t                q3_pix;
-  mapped_t                 q3_mapped;
-  lengths_t                q3_length;
-  logic                    q3_offered;
-  logic      [OffsetW-1:0] q3_index;
-  sch_tag_t                q3_tag;
-  logic      [    QpW-1:0] q3_qp;
-  sch_kctx_t               q3_k;
+  logic                    q2_valid;
+  sch_blk_t                q2_recon;
+  sch_blk_t                q2_pix;
+  mapped_t                 q2_mapped;
+  lengths_t                q2_length;
+  logic                    q2_offered;
+  logic      [OffsetW-1:0] q2_index;
+  sch_tag_t                q2_tag;
+  logic      [    QpW-1:0] q2_qp;
+  sch_kctx_t               q2_k;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q3_valid <= 1'b0;
+      q2_valid <= 1'b0;
     end else if (advance) begin
-      q3_valid <= q2_valid;
+      q2_valid <= q1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && q2_valid) begin
-      q3_recon   <= recon_next;
-      q3_pix     <= q2_pix;
-      q3_mapped  <= mapped_next;
-      q3_length  <= length_next;
-      q3_offered <= q2_offered;
-      q3_index   <= q2_index;
-      q3_tag     <= q2_tag;
-      q3_qp      <= q2_qp;
-      q3_k       <= q2_k;
+    if (advance && q1_valid) begin
+      q2_recon   <= recon_next;
+      q2_pix     <= q1_pix;
+      q2_mapped  <= mapped_next;
+      q2_length  <= length_next;
+      q2_offered <= q1_offered;
+      q2_index   <= q1_index;
+      q2_tag     <= q1_tag;
+      q2_qp      <= q1_qp;
+      q2_k       <= q1_k;
     end
   end
 
@@ -541,7 +510,7 @@ module sch_ev_bp
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        error_now[comp][i] = ErrW'(get_comp(q3_pix[i], comp) - get_comp(q3_recon[i], comp));
+        error_now[comp][i] = ErrW'(get_comp(q2_pix[i], comp) - get_comp(q2_recon[i], comp));
       end
     end
     for (int i = 0; i < BlockPixels; i++) begin
@@ -550,43 +519,43 @@ module sch_ev_bp
     cost_next = CostW'(HeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin
       for (int g = 0; g < Groups; g++) begin
-        cost_next = cost_next + CostW'(q3_length[comp][g]);
+        cost_next = cost_next + CostW'(q2_length[comp][g]);
       end
     end
   end
 
-  logic                       q4_valid;
-  sch_blk_t                   q4_recon;
-  logic      [PixelDistW-1:0] q4_pixel_dist[BlockPixels];
-  logic      [     CostW-1:0] q4_cost;
-  mapped_t                    q4_mapped;
-  lengths_t                   q4_length;
-  logic                       q4_offered;
-  logic      [   OffsetW-1:0] q4_index;
-  sch_tag_t                   q4_tag;
-  logic      [       QpW-1:0] q4_qp;
-  sch_kctx_t                  q4_k;
+  logic                       q3_valid;
+  sch_blk_t                   q3_recon;
+  logic      [PixelDistW-1:0] q3_pixel_dist[BlockPixels];
+  logic      [     CostW-1:0] q3_cost;
+  mapped_t                    q3_mapped;
+  lengths_t                   q3_length;
+  logic                       q3_offered;
+  logic      [   OffsetW-1:0] q3_index;
+  sch_tag_t                   q3_tag;
+  logic      [       QpW-1:0] q3_qp;
+  sch_kctx_t                  q3_k;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q4_valid <= 1'b0;
+      q3_valid <= 1'b0;
     end else if (advance) begin
-      q4_valid <= q3_valid;
+      q3_valid <= q2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && q3_valid) begin
-      q4_recon      <= q3_recon;
-      q4_pixel_dist <= pixel_dist_next;
-      q4_cost       <= cost_next;
-      q4_mapped     <= q3_mapped;
-      q4_length     <= q3_length;
-      q4_offered    <= q3_offered;
-      q4_index      <= q3_index;
-      q4_tag        <= q3_tag;
-      q4_qp         <= q3_qp;
-      q4_k          <= q3_k;
+    if (advance && q2_valid) begin
+      q3_recon      <= q2_recon;
+      q3_pixel_dist <= pixel_dist_next;
+      q3_cost       <= cost_next;
+      q3_mapped     <= q2_mapped;
+      q3_length     <= q2_length;
+      q3_offered    <= q2_offered;
+      q3_index      <= q2_index;
+      q3_tag        <= q2_tag;
+      q3_qp         <= q2_qp;
+      q3_k          <= q2_k;
     end
   end
 
@@ -600,16 +569,16 @@ module sch_ev_bp
   always_comb begin
     code_next         = '0;
     code_next.mode    = ModeBp;
-    code_next.offset  = q4_index;
+    code_next.offset  = q3_index;
     code_next.hdr_len = HdrLenW'(HeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin
-      code_next.comp[comp].val = q4_mapped[comp];
-      code_next.comp[comp].k   = q4_k[comp];
-      code_next.comp[comp].len = q4_length[comp];
+      code_next.comp[comp].val = q3_mapped[comp];
+      code_next.comp[comp].k   = q3_k[comp];
+      code_next.comp[comp].len = q3_length[comp];
     end
     dist_next = '0;
     for (int i = 0; i < BlockPixels; i++) begin
-      dist_next = dist_next + DistW'(q4_pixel_dist[i]);
+      dist_next = dist_next + DistW'(q3_pixel_dist[i]);
     end
   end
 
@@ -617,19 +586,19 @@ module sch_ev_bp
     if (!rst_n) begin
       cand.valid <= 1'b0;
     end else if (advance) begin
-      cand.valid <= q4_valid;
+      cand.valid <= q3_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && q4_valid) begin
-      cand.tag        <= q4_tag;
-      cand.qp         <= q4_qp;
-      cand.offered    <= q4_offered;
+    if (advance && q3_valid) begin
+      cand.tag        <= q3_tag;
+      cand.qp         <= q3_qp;
+      cand.offered    <= q3_offered;
       cand.distortion <= dist_next;
-      cand.cost       <= q4_cost;
+      cand.cost       <= q3_cost;
       cand.code       <= code_next;
-      cand.recon      <= q4_recon;
+      cand.recon      <= q3_recon;
     end
   end
 
