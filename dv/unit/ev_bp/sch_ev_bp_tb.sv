@@ -14,7 +14,7 @@ module sch_ev_bp_tb
   localparam int PhaseBlocks = 250;
   localparam int ResetOdds = 1500;
   localparam int ErrorLimit = 10;
-  localparam int CycleLimit = 80 * BLOCKS + 200000;
+  localparam int CycleLimit = 80 * (BLOCKS + MODEL_BLOCKS) + 200000;
   localparam int ThroughputCycles = 400;
   localparam int BlockClocks = 4;
   localparam int LatencyLimit = 12;
