@@ -34,6 +34,7 @@ rtl/sch_ev_mp.sv
 rtl/sch_enc_nbr_pred.sv
 rtl/sch_enc_nbr.sv
 rtl/sch_ev_xform.sv
+rtl/sch_ev_bp.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv

@@ -11,6 +11,7 @@ rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
 rtl/chk/sch_enc_nbr_chk.sv
 rtl/chk/sch_ev_xform_chk.sv
+rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
@@ -28,6 +29,7 @@ rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
 rtl/chk/sch_enc_nbr_bind.sv
 rtl/chk/sch_ev_xform_bind.sv
+rtl/chk/sch_ev_bp_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
