@@ -52,6 +52,7 @@ rtl/sch_dec_parse_demux.sv
 rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_header.sv
 rtl/sch_dec_parse_group.sv
+rtl/sch_dec_parse_rate.sv
 rtl/sch_dec_parse.sv
 rtl/sch_dec_recon.sv
 rtl/sch_dec_out.sv

@@ -5,6 +5,7 @@
 module sch_dec_parse
   import sch_pkg::*;
   import sch_dec_parse_pkg::*;
+  import sch_pred_pkg::k_default;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
     // block prediction blocks parse alike in every build
@@ -75,12 +76,6 @@ module sch_dec_parse
     return 3'd5;
   endfunction
 
-  function automatic logic [KW-1:0] k_default(int comp, logic [QpW-1:0] qp);
-    int unsigned shift;
-    shift = qp_shift(comp, qp);
-    return (shift >= 2) ? '0 : KW'(2 - shift);
-  endfunction
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= FrameIdle;
@@ -118,6 +113,9 @@ module sch_dec_parse
           frame.group_max    <= GroupLenW'(comp_max_step(depth10));
           frame.fresh_grant  <= slot_grant(1'b1, {3{2'd2}}, slots_available(cfg.fmt.budget));
           frame.qp           <= cfg.fmt.qp_init;
+          frame.qp_max       <= qp_max(depth10);
+          frame.tail         <= cfg.fmt.reserve_t;
+          frame.block_bits   <= {cfg.fmt.bpp, 4'd0};
           for (int comp = 0; comp < 3; comp++) begin
             frame.k_default[comp] <= k_default(comp, cfg.fmt.qp_init);
           end
@@ -272,6 +270,7 @@ module sch_dec_parse
       .clk           (clk),
       .rst_n         (rst_n),
       .frame         (frame),
+      .qpt           (cfg.qpt),
       .frame_init    (frame_init),
       .parse_done    (parse_done),
       .advance       (advance),
@@ -308,6 +307,7 @@ module sch_dec_parse
       .block_valid   (block_valid),
       .block_ready   (block_ready),
       .block_tag     (block_in.tag),
+      .block_qp      (block_in.qp),
       .block_cost    (block_in.cost),
       .block_code    (block_in.code),
       .overrun_pulse (ctl.parse_overrun)
@@ -316,8 +316,6 @@ module sch_dec_parse
   // ===========================================================================
   // Block output
   // ===========================================================================
-
-  assign block_in.qp = frame.qp;
 
   sch_fifo #(
       .WIDTH($bits(block_t)),

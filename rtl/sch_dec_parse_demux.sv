@@ -12,6 +12,7 @@ module sch_dec_parse_demux
     /* verilator lint_off UNUSEDSIGNAL */
     input  frame_t                          frame,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  sch_qpt_t  [ QpTableEntries-1:0] qpt,
     input  logic                            frame_init,
     output logic                            parse_done,
     // sequence
@@ -52,6 +53,7 @@ module sch_dec_parse_demux
     output logic                            block_valid,
     input  logic                            block_ready,
     output sch_tag_t                        block_tag,
+    output logic      [            QpW-1:0] block_qp,
     output logic      [          CostW-1:0] block_cost,
     output sch_code_t                       block_code,
     output logic                            overrun_pulse
@@ -129,11 +131,14 @@ module sch_dec_parse_demux
   logic      [           2:0][GroupMaxBits-1:0]                group_bits;
   logic      [           2:0][ GroupValues-1:0][GroupLenW-1:0] starts;
   logic      [           2:0][   GroupLenW-1:0]                lengths;
+  logic      [           2:0][          KW-1:0]                step_k;
+  logic      [       QpW-1:0]                                  step_qp;
 
   sch_dec_parse_step u_step (
       .ctx        (current),
       .frame      (frame),
       .step       (step),
+      .k          (step_k),
       .block_mode (block_mode),
       .block_two  (block_two),
       .head       (head),
@@ -188,6 +193,8 @@ module sch_dec_parse_demux
     logic [2:0][GroupMaxBits-1:0]               bits;
     logic [2:0][GroupValues-1:0][GroupLenW-1:0] starts;
     logic [2:0][GroupLenW-1:0]                  lengths;
+    logic [2:0][KW-1:0]                         k;
+    logic [QpW-1:0]                             qp;
     sch_tag_t                                   tag;
   } parsed_t;
 
@@ -213,6 +220,8 @@ module sch_dec_parse_demux
       parsed.bits    <= group_bits;
       parsed.starts  <= starts;
       parsed.lengths <= lengths;
+      parsed.k       <= step_k;
+      parsed.qp      <= step_qp;
       parsed.tag     <= tag;
     end
   end
@@ -221,12 +230,12 @@ module sch_dec_parse_demux
   // Block assembly
   // ===========================================================================
 
-  sch_val_t  [      2:0][GroupValues-1:0] values;
-  logic      [      2:0][         KW-1:0] k_used;
-  sch_code_t                              code;
-  sch_code_t                              code_next;
-  logic      [CostW-1:0]                  cost;
-  logic      [CostW-1:0]                  cost_next;
+  level_full_t [      2:0][GroupValues-1:0] values;
+  logic        [      2:0][         KW-1:0] k_used;
+  sch_code_t                                code;
+  sch_code_t                                code_next;
+  logic        [CostW-1:0]                  cost;
+  logic        [CostW-1:0]                  cost_next;
 
   for (genvar comp = 0; comp < 3; comp++) begin : g_group
     sch_dec_parse_group #(
@@ -239,7 +248,7 @@ module sch_dec_parse_demux
         .step   (parsed.step),
         .depth10(frame.depth10),
         .rate   (frame.rate),
-        .k      (frame.k_default[comp]),
+        .k      (parsed.k[comp]),
         .values (values[comp]),
         .k_used (k_used[comp])
     );
@@ -259,7 +268,7 @@ module sch_dec_parse_demux
     end
     for (int comp = 0; comp < 3; comp++) begin
       for (int v = 0; v < GroupValues; v++) begin
-        code_next.comp[comp].val[GroupValues*parsed.step+v] = values[comp][v];
+        code_next.comp[comp].val[GroupValues*parsed.step+v] = values[comp][v][ValW-1:0];
       end
       code_next.comp[comp].k[parsed.step] = k_used[comp];
       code_next.comp[comp].len[parsed.step] = parsed.lengths[comp];
@@ -269,6 +278,7 @@ module sch_dec_parse_demux
 
   assign block_valid = parsed_valid && parsed.step == 2'd3;
   assign block_tag   = parsed.tag;
+  assign block_qp    = parsed.qp;
   assign block_cost  = cost_next;
   assign block_code  = code_next;
 
@@ -278,6 +288,33 @@ module sch_dec_parse_demux
       cost <= cost_next;
     end
   end
+
+  // ===========================================================================
+  // k context and rate control
+  // ===========================================================================
+
+  sch_dec_parse_rate u_rate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .frame       (frame),
+      .qpt         (qpt),
+      .frame_init  (frame_init),
+      .fire        (fire),
+      .step        (step),
+      .tag         (tag),
+      .step_k      (step_k),
+      .block_qp    (step_qp),
+      .group_valid (parsed_valid),
+      .group_step  (parsed.step),
+      .group_mode  (parsed.mode),
+      .group_k     (parsed.k),
+      .group_values(values),
+      .group_x     (parsed.tag.slice_x0 + parsed.tag.col),
+      .block_valid (block_valid),
+      .block_col   (parsed.tag.slice_col),
+      .block_n     (parsed.tag.n),
+      .block_cost  (cost_next)
+  );
 
   // ===========================================================================
   // Context and load state

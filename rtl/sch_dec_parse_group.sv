@@ -8,16 +8,16 @@ module sch_dec_parse_group
 #(
     parameter int COMP = 0
 ) (
-    input  logic      [GroupMaxBits-1:0]                bits,
-    input  logic      [ GroupValues-1:0][GroupLenW-1:0] starts,
-    input  sch_mode_e                                   mode,
-    input  logic                                        two,
-    input  logic      [             1:0]                step,
-    input  logic                                        depth10,
-    input  logic      [             1:0]                rate,
-    input  logic      [          KW-1:0]                k,
-    output sch_val_t  [ GroupValues-1:0]                values,
-    output logic      [          KW-1:0]                k_used
+    input  logic        [GroupMaxBits-1:0]                bits,
+    input  logic        [ GroupValues-1:0][GroupLenW-1:0] starts,
+    input  sch_mode_e                                     mode,
+    input  logic                                          two,
+    input  logic        [             1:0]                step,
+    input  logic                                          depth10,
+    input  logic        [             1:0]                rate,
+    input  logic        [          KW-1:0]                k,
+    output level_full_t [ GroupValues-1:0]                values,
+    output logic        [          KW-1:0]                k_used
 );
 
   logic [CodeSpanW-1:0] span;
@@ -32,7 +32,7 @@ module sch_dec_parse_group
   // Golomb-Rice values at their starts
   // ===========================================================================
 
-  sch_val_t [GroupValues-1:0] rice_values;
+  level_full_t [GroupValues-1:0] rice_values;
 
   always_comb begin
     logic        [CodeMaxW-1:0] window;
@@ -55,10 +55,10 @@ module sch_dec_parse_group
       end
       if (32'(ones) < QCap) begin
         field          = 32'(window >> (32'(ones) + 1)) & ((32'd1 << k) - 1);
-        rice_values[v] = ValW'((32'(ones) << k) | field);
+        rice_values[v] = LevelFullW'((32'(ones) << k) | field);
       end else begin
         field          = 32'(window >> QCap) & ((32'd1 << escape_width) - 1);
-        rice_values[v] = ValW'(field);
+        rice_values[v] = LevelFullW'(field);
       end
     end
   end
@@ -69,24 +69,23 @@ module sch_dec_parse_group
 
   always_comb begin
     values = '0;
-    k_used = '0;
+    k_used = k;
     case (mode)
       ModeMid: begin
         for (int v = 0; v < GroupValues; v++) begin
-          values[v] = ValW'((bits >> (32'(mid_width) * v)) & ((GroupMaxBits'(1) << mid_width) - 1));
+          values[v] = LevelFullW'((bits >> (32'(mid_width) * v)) & ((GroupMaxBits'(1) << mid_width) - 1));
         end
       end
       ModeTwo: begin
         if (step == 2'd0) begin
-          values[0] = ValW'(bits & ((GroupMaxBits'(1) << width) - 1));
+          values[0] = LevelFullW'(bits & ((GroupMaxBits'(1) << width) - 1));
           if (two) begin
-            values[1] = ValW'((bits >> width) & ((GroupMaxBits'(1) << width) - 1));
+            values[1] = LevelFullW'((bits >> width) & ((GroupMaxBits'(1) << width) - 1));
           end
         end
       end
       default: begin
         values = rice_values;
-        k_used = k;
       end
     endcase
   end

@@ -36,6 +36,10 @@ package sch_dec_parse_pkg;
   localparam int CodeStarts = (GroupValues - 1) * CodeMaxW + 1;
   localparam int CodeEnds = GroupValues * CodeMaxW + 1;
   localparam int CodeSpanW = CodeStarts + CodeMaxW;
+  // A corrupted 10-bit group with k of 12 or 13 parses levels of up to 16 bits
+  localparam int KMax = 13;
+  localparam int LevelFullW = $clog2(QCap) + KMax;
+  typedef logic [LevelFullW-1:0] level_full_t;
 
   // ---------------------------------------------------------------------------
   // Funnels
@@ -88,7 +92,10 @@ package sch_dec_parse_pkg;
     logic [GroupLenW-1:0]    group_max;
     grant_t                  fresh_grant;
     logic [QpW-1:0]          qp;
+    logic [QpW-1:0]          qp_max;
     logic [2:0][KW-1:0]      k_default;
+    logic [9:0]              tail;
+    logic [7:0]              block_bits;
   } frame_t;
 
   // ---------------------------------------------------------------------------

@@ -12,6 +12,7 @@ module sch_dec_parse_step
     input  frame_t                                                           frame,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [                1:0]                                  step,
+    input  logic      [                2:0][          KW-1:0]                k,
     input  sch_mode_e                                                        block_mode,
     input  logic                                                             block_two,
     input  logic      [          HeadW-1:0]                                  head,
@@ -116,8 +117,7 @@ module sch_dec_parse_step
     int unsigned code_length;
     for (int comp = 0; comp < 3; comp++) begin
       for (int o = 0; o <= QCap; o++) begin
-        code_length = (o < QCap) ? o + 1 + 32'(frame.k_default[comp])
-                                 : QCap + (frame.depth10 ? 14 : 12);
+        code_length = (o < QCap) ? o + 1 + 32'(k[comp]) : QCap + (frame.depth10 ? 14 : 12);
         for (int d = 1; d <= CodeMaxW; d++) begin
           code_hop[comp][d][o] = code_length == d;
         end

@@ -5,6 +5,7 @@ rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
+rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ent_enc_chk.sv

@@ -9,7 +9,7 @@ bind sch_dec_parse sch_dec_parse_chk u_sch_dec_parse_chk (
     .spr            (cfg.fmt.spr),
     .slice_h        (cfg.fmt.slice_h),
     .frame_h        (cfg.fmt.frame_h),
-    .qp_init        (cfg.fmt.qp_init),
+    .qp_top         (frame.qp_max),
     .dec_start_allow(ctl.dec_start_allow),
     .dec_frame_start(ctl.dec_frame_start),
     .parse_overrun  (ctl.parse_overrun),
@@ -56,4 +56,18 @@ bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (
     .step       (step),
     .block_valid(block_valid),
     .block_ready(block_ready)
+);
+
+bind sch_dec_parse_rate sch_dec_parse_rate_chk u_sch_dec_parse_rate_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .depth10    (frame.depth10),
+    .qp_top     (frame.qp_max),
+    .fire       (fire),
+    .step       (step),
+    .ahead_ready(ahead_ready),
+    .step_k     (step_k),
+    .block_qp   (block_qp),
+    .k_read     (k_read),
+    .k_write    (k_write)
 );

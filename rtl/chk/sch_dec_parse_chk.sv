@@ -11,7 +11,7 @@ module sch_dec_parse_chk
     input logic        [SliceColW-1:0] spr,
     input logic        [     DimW-1:0] slice_h,
     input logic        [     DimW-1:0] frame_h,
-    input logic        [      QpW-1:0] qp_init,
+    input logic        [      QpW-1:0] qp_top,
     input logic                        dec_start_allow,
     input logic                        dec_frame_start,
     input logic                        parse_overrun,
@@ -153,8 +153,8 @@ module sch_dec_parse_chk
   else $error("%m: inconsistent block flags");
 
   a_block_qp :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> blk_qp == qp_init)
-  else $error("%m: block qp %0d is not QP_INIT", blk_qp);
+  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> blk_qp <= qp_top)
+  else $error("%m: block qp %0d above QP_MAX", blk_qp);
 
   // consecutive blocks follow the coding order of the frame
   logic [SliceIdxW-1:0] last_slice;
