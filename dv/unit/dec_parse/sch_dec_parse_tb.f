@@ -1,4 +1,5 @@
 rtl/sch_pkg.sv
+rtl/sch_pred_pkg.sv
 rtl/sch_rd_if.sv
 rtl/sch_cfg_if.sv
 rtl/sch_ctl_if.sv
@@ -11,6 +12,7 @@ rtl/sch_axis_if.sv
 rtl/sch_dec_parse_pkg.sv
 rtl/sch_dec_parse_header.sv
 rtl/sch_dec_parse_group.sv
+rtl/sch_dec_parse_rate.sv
 rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_buffer.sv
 rtl/sch_dec_parse_fetch.sv
@@ -24,6 +26,7 @@ rtl/chk/sch_fifo_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
+rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_chk.sv

@@ -15,6 +15,8 @@ module sch_dec_parse_tb #(
     parameter bit THROUGHPUT    = 1'b0,
     parameter bit TWO_ROWS      = 1'b0,
     parameter bit SPARSE        = 1'b0,
+    parameter bit ALL_DPCM      = 1'b0,
+    parameter bit RATE_COVER    = 1'b0,
     parameter int FRAMES        = 2,
     parameter int LATENCY       = 40,
     parameter bit SCH_HAS_10BIT = 1'b1,
@@ -69,9 +71,9 @@ module sch_dec_parse_tb #(
     return col == Spr - 1 ? LastW : SLICE_W;
   endfunction
 
-  function automatic int k_default(int comp);
+  function automatic int k_default(int comp, int qp);
     int shift;
-    shift = comp == 0 ? QP_INIT / 2 : (QP_INIT + 1) / 2;
+    shift = comp == 0 ? qp / 2 : (qp + 1) / 2;
     return shift >= 2 ? 0 : 2 - shift;
   endfunction
 
@@ -167,6 +169,7 @@ module sch_dec_parse_tb #(
     cfg.lambda          = '0;
   end
 
+
   // ===========================================================================
   // Watchdog and errors
   // ===========================================================================
@@ -207,10 +210,92 @@ module sch_dec_parse_tb #(
     int k[3][4];
     int len[3][4];
     int cost;
+    int qp;
   } code_t;
 
-  byte unsigned mem    [];
-  code_t        encoded[] [$];
+  byte unsigned mem        [];
+  code_t        encoded    []             [$];
+
+  // ---------------------------------------------------------------------------
+  // Rate control and k context
+  // ---------------------------------------------------------------------------
+
+  int           qpt_th     [16          ];
+  int           qpt_qp     [16          ];
+  int           rc_fullness[$           ];
+  int           rc_k       [MaxBlockCols] [3] [4];
+
+  // Thresholds spread over the fullness a slice reaches, values up to 31 so
+  // that some lie above QP_MAX
+  function automatic void random_table();
+    int low;
+    int high;
+    low = Tail - 48 * BPP - $urandom_range(200);
+    high = Tail + 48 * BPP + $urandom_range(200);
+    qpt_th[0] = -32768;
+    for (int i = 1; i < 16; i++) qpt_th[i] = $urandom_range(high - low) + low;
+    qpt_th.sort();
+    for (int i = 0; i < 16; i++) begin
+      qpt_qp[i] = i % 3 == 1 ? $urandom_range(31, QpMax + 1) : $urandom_range(QpMax);
+    end
+    for (int i = 0; i < 16; i++) begin
+      cfg.qpt[i].th = ThW'(qpt_th[i]);
+      cfg.qpt[i].qp = QpW'(qpt_qp[i]);
+    end
+  endfunction
+
+  function automatic int qp_of_fullness(int fullness);
+    int index;
+    index = 0;
+    for (int i = 1; i < 16; i++) if (fullness >= qpt_th[i]) index++;
+    if (qpt_qp[index] > QpMax) qp_clamped++;
+    return qpt_qp[index] > QpMax ? QpMax : qpt_qp[index];
+  endfunction
+
+  function automatic int bit_length(int value);
+    int length;
+    length = 0;
+    while (value > 0) begin
+      length++;
+      value >>= 1;
+    end
+    return length;
+  endfunction
+
+  // QP of block n and the k of each of its groups
+  function automatic code_t block_start(code_t code, int n, int row_blocks);
+    code.qp = n < 8 ? QP_INIT : qp_of_fullness(rc_fullness[n-8]);
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        code.k[comp][g] = n < row_blocks ? k_default(comp, code.qp) : rc_k[n%row_blocks][comp][g];
+      end
+    end
+    return code;
+  endfunction
+
+  function automatic void block_finish(code_t code, int n, int row_blocks);
+    int previous;
+    int fullness;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        int k;
+        k = code.k[comp][g];
+        if (code.mode == ModeXform || code.mode == ModeDpcm || code.mode == ModeBp) begin
+          int sum;
+          sum = 0;
+          for (int v = 0; v < 4; v++) sum += code.val[comp][4*g+v];
+          k = bit_length(sum >> 2);
+          if (k > N + 3) k = N + 3;
+        end
+        rc_k[n%row_blocks][comp][g] = k;
+      end
+    end
+    previous = rc_fullness.size() == 0 ? Tail : rc_fullness[$];
+    fullness = previous + code.cost - 16 * BPP;
+    if (fullness < -32768) fullness = -32768;
+    if (fullness > 32767) fullness = 32767;
+    rc_fullness.push_back(fullness);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Encoder
@@ -242,15 +327,28 @@ module sch_dec_parse_tb #(
     return $urandom_range((1 << (N + 1)) - 1, 1);
   endfunction
 
-  function automatic code_t random_code(int k_bias);
+  // Level magnitudes follow the group's k so that the context keeps moving
+  function automatic int random_level(int k);
+    int width;
+    if ($urandom_range(99) < 6) return $urandom_range((1 << Wm) - 1);
+    width = k + $urandom_range(3) - 1;
+    if (width < 0) width = 0;
+    if (width > Wm) width = Wm;
+    return $urandom_range((1 << width) - 1);
+  endfunction
+
+  function automatic code_t random_code(code_t start);
     code_t code;
     int    pick;
-    code = '{default: 0};
-    pick = $urandom_range(99);
+    code    = '{default: 0};
+    code.qp = start.qp;
+    code.k  = start.k;
+    pick    = $urandom_range(99);
     if (SPARSE) pick = pick < 90 ? 45 : pick;
+    if (ALL_DPCM) pick = 99;
     if (pick < 30) code.mode = ModeMid;
     else if (pick < 60) code.mode = ModeTwo;
-    else code.mode = $urandom_range(2);
+    else code.mode = ALL_DPCM ? ModeDpcm : $urandom_range(2);
     case (code.mode)
       ModeMid: begin
         for (int comp = 0; comp < 3; comp++)
@@ -268,11 +366,7 @@ module sch_dec_parse_tb #(
         if (code.mode == ModeBp) code.offset = $urandom_range(31);
         for (int comp = 0; comp < 3; comp++)
         for (int i = 0; i < 16; i++) begin
-          if ($urandom_range(99) < 6) begin
-            code.val[comp][i] = $urandom_range((1 << Wm) - 1, 8 << k_default(comp));
-          end else begin
-            code.val[comp][i] = $urandom_range((k_bias + 1) << k_default(comp));
-          end
+          code.val[comp][i] = ALL_DPCM ? $urandom_range(3) : random_level(code.k[comp][i/4]);
         end
       end
     endcase
@@ -313,9 +407,8 @@ module sch_dec_parse_tb #(
             end
           end
           default: begin
-            code.k[comp][g] = k_default(comp);
             for (int v = 0; v < 4; v++)
-            void'(rice_put(comp + 1, code.val[comp][4*g+v], k_default(comp)));
+            void'(rice_put(comp + 1, code.val[comp][4*g+v], code.k[comp][g]));
           end
         endcase
         code.len[comp][g] = stream[comp+1].size() - mark;
@@ -331,35 +424,39 @@ module sch_dec_parse_tb #(
   endfunction
 
   function automatic void encode_slice(int slice, int blocks);
-    int           fill      [4];
-    int           words     [4];
-    int           mark      [4];
-    int           owner     [$];
-    int           owner_word[$];
+    int           fill       [4];
+    int           words      [4];
+    int           mark       [4];
+    int           owner      [$];
+    int           owner_word [$];
     int           used;
     int           slot;
-    int           bias;
+    int           row_blocks;
     code_t        code;
+    code_t        start;
     byte unsigned word_byte;
 
     encoded[slice].delete();
     for (int sub = 0; sub < 4; sub++) stream[sub].delete();
     used = 0;
-    bias = $urandom_range(6);
+    row_blocks = blocks / Segments;
+    rc_fullness.delete();
     for (int n = 0; n < blocks; n++) begin
       for (int sub = 0; sub < 4; sub++) mark[sub] = stream[sub].size();
-      code = code_bits(random_code(bias));
+      start = block_start('{default: 0}, n, row_blocks);
+      code  = code_bits(random_code(start));
       if (used + code.cost + ReserveF * (blocks - n - 1) + Tail > Budget) begin
         for (int sub = 0; sub < 4; sub++) begin
           while (stream[sub].size() > mark[sub]) void'(stream[sub].pop_back());
         end
-        code = '{default: 0};
+        code = start;
         code.mode = ModeMid;
         for (int comp = 0; comp < 3; comp++)
         for (int i = 0; i < 16; i++) code.val[comp][i] = $urandom_range((1 << mid_keep(comp)) - 1);
         code = code_bits(code);
       end
       used += code.cost;
+      block_finish(code, n, row_blocks);
       encoded[slice].push_back(code);
     end
 
@@ -442,12 +539,15 @@ module sch_dec_parse_tb #(
 
   function automatic void decode_slice(int slice, int blocks);
     int slot;
+    int row_blocks;
     decoded.delete();
     slot = 0;
+    row_blocks = blocks / Segments;
+    rc_fullness.delete();
     for (int sub = 0; sub < 4; sub++) ref_funnel[sub].delete();
     for (int n = 0; n < blocks; n++) begin
       code_t code;
-      code = '{default: 0};
+      code = block_start('{default: 0}, n, row_blocks);
       for (int g = 0; g < 4; g++) begin
         for (int sub = (g == 0 ? 0 : 1); sub < 4; sub++) begin
           while (ref_funnel[sub].size() < (sub == 0 ? 20 : GroupMax) && 48 * (slot + 1) <= Budget)
@@ -497,10 +597,9 @@ module sch_dec_parse_tb #(
               end
             end
             default: begin
-              code.k[comp][g] = k_default(comp);
               rice_length = 0;
               for (int v = 0; v < 4; v++) begin
-                code.val[comp][4*g+v] = take_rice(comp + 1, k_default(comp));
+                code.val[comp][4*g+v] = take_rice(comp + 1, code.k[comp][g]);
               end
               length = rice_length;
             end
@@ -510,6 +609,7 @@ module sch_dec_parse_tb #(
         end
         if (ref_short) overruns++;
       end
+      block_finish(code, n, row_blocks);
       decoded.push_back(code);
     end
   endfunction
@@ -529,6 +629,10 @@ module sch_dec_parse_tb #(
   expect_t expected        [ $];
   int      frame_overruns;
   int      frame_bp_blocks;
+  int      qp_moved;
+  int      qp_clamped;
+  int      k_carried;
+  int      dpcm_blocks;
   int      image_r         [];
   int      image_g         [];
   int      image_b         [];
@@ -575,6 +679,10 @@ module sch_dec_parse_tb #(
     expected.delete();
     frame_overruns  = 0;
     frame_bp_blocks = 0;
+    qp_moved        = 0;
+    qp_clamped      = 0;
+    k_carried       = 0;
+    dpcm_blocks     = 0;
     slice_codes     = new[Spr * Sr];
     for (int s = 0; s < Spr * Sr; s++) begin
       int blocks;
@@ -622,6 +730,13 @@ module sch_dec_parse_tb #(
             entry.code             = slice_codes[r*Spr+c][j*blocks+col];
             entry                  = rebuild(entry);
             if (entry.code.mode == ModeBp) frame_bp_blocks++;
+            if (entry.code.mode == ModeDpcm) dpcm_blocks++;
+            if (entry.code.qp != QP_INIT) qp_moved++;
+            for (int comp = 0; comp < 3; comp++) begin
+              for (int g = 0; g < 4; g++) begin
+                if (j != 0 && entry.code.k[comp][g] != k_default(comp, entry.code.qp)) k_carried++;
+              end
+            end
             for (int i = 0; i < 16; i++) begin
               int t;
               int index;
@@ -770,7 +885,9 @@ module sch_dec_parse_tb #(
     end
     for (int comp = 0; comp < 3; comp++) begin
       for (int i = 0; i < 16; i++) begin
-        if (int'(dblk.code.comp[comp].val[i]) != entry.code.val[comp][i]) begin
+        // A level above ValW bits, parsed only from corrupted data, is passed
+        // on reduced to ValW bits
+        if (int'(dblk.code.comp[comp].val[i]) != (entry.code.val[comp][i] & ((1 << ValW) - 1))) begin
           fail($sformatf(
                "block %0d comp %0d value %0d is %0d, expected %0d",
                blocks_seen,
@@ -797,14 +914,14 @@ module sch_dec_parse_tb #(
         end
       end
     end
-    if (int'(dblk.cost) != entry.code.cost || int'(dblk.qp) != QP_INIT) begin
+    if (int'(dblk.cost) != entry.code.cost || int'(dblk.qp) != entry.code.qp) begin
       fail($sformatf(
            "block %0d cost %0d qp %0d, expected %0d %0d",
            blocks_seen,
            dblk.cost,
            dblk.qp,
            entry.code.cost,
-           QP_INIT
+           entry.code.qp
            ));
     end
   endtask
@@ -817,7 +934,7 @@ module sch_dec_parse_tb #(
       return;
     end
     entry = expected[recs_seen];
-    qp = entry.code.mode == ModeMid ? QpMax : (entry.code.mode == ModeTwo ? 0 : QP_INIT);
+    qp = entry.code.mode == ModeMid ? QpMax : (entry.code.mode == ModeTwo ? 0 : entry.code.qp);
     if (rec.tag !== entry.tag || int'(rec.mode) != entry.code.mode || int'(rec.qp) != qp) begin
       fail($sformatf("reconstruction %0d tag, mode %0d or qp %0d wrong", recs_seen, rec.mode, rec.qp
            ));
@@ -903,6 +1020,9 @@ module sch_dec_parse_tb #(
       beat_span  = last_beat_cycle - first_beat_cycle;
       $display("INFO sch_dec_parse_tb: %0d blocks in %0d cycles, %0d beats in %0d cycles",
                expected.size(), block_span, FrameBeats - FRAME_W / 4, beat_span);
+      $display("INFO sch_dec_parse_tb: %0d.%02d cycles per block",
+               block_span / (expected.size() - 1),
+               (100 * block_span / (expected.size() - 1)) % 100);
       if (block_span > 4 * expected.size() + expected.size() / 25 + 16) begin
         fail($sformatf("parse took %0d cycles for %0d blocks", block_span, expected.size()));
       end
@@ -1073,6 +1193,7 @@ module sch_dec_parse_tb #(
     mem       = new[Spr * Sr * SliceBytes];
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
+    random_table();
     for (int s = 0; s < Spr * Sr; s++) begin
       if (CORRUPT) begin
         int ones;
@@ -1087,6 +1208,15 @@ module sch_dec_parse_tb #(
     build_expected();
     $display("INFO sch_dec_parse_tb: %0d slices per row, %0d rows, %0d overrun steps per frame",
              Spr, Sr, frame_overruns);
+    $display(
+        "INFO sch_dec_parse_tb: %0d blocks off QP_INIT, %0d QP table reads clamped, %0d groups with a carried k, %0d DPCM blocks",
+        qp_moved, qp_clamped, k_carried, dpcm_blocks);
+    if (ALL_DPCM && dpcm_blocks != expected.size()) begin
+      fail($sformatf("only %0d of %0d blocks are DPCM", dpcm_blocks, expected.size()));
+    end
+    if (RATE_COVER && (qp_moved == 0 || qp_clamped == 0 || k_carried == 0)) begin
+      fail("the frame does not move the QP, clamp a table value and carry a k");
+    end
 
     rst_n               = 1'b0;
     ctl.dec_start_allow = 1'b0;
