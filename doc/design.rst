@@ -54,12 +54,13 @@ Memory agent    ``sch_fm_agent``,                   AXI4 write and read paths, s
                 ``sch_fm_agent_rows``
 Parser          ``sch_dec_parse``,                  Decoder frame start, read windows,
                 ``sch_dec_parse_fetch``,            lookahead, decoder slot model, header and
-                ``sch_dec_parse_buffer``,           group parsing
-                ``sch_dec_parse_seq``,
+                ``sch_dec_parse_buffer``,           group parsing, k context and rate
+                ``sch_dec_parse_seq``,              control
                 ``sch_dec_parse_demux``,
                 ``sch_dec_parse_step``,
                 ``sch_dec_parse_group``,
                 ``sch_dec_parse_header``,
+                ``sch_dec_parse_rate``,
                 ``sch_dec_parse_pkg``
 Reconstruction  ``sch_dec_recon``                   Samples of midpoint and two-color blocks,
                                                     midpoint grey for the others
@@ -125,7 +126,9 @@ packing stage. The mux takes one step a clock, and the agent moves one beat
 a clock on each AXI data channel.
 
 The decoder mirrors this. The parser completes one step per clock and so one
-block per four clocks. Reconstruction registers one block per transfer, and
+block per four clocks. With DPCM in every block of 64-pixel slices at 10 bpp
+it takes 4.00 clocks per block from the first block to the last, as measured
+by ``make run-dec_parse_dpcm_rate``. Reconstruction registers one block per transfer, and
 the output sends one beat of four pixels per clock from its ring.
 
 Backpressure in the encoder starts at the memory agent, which holds a command
@@ -165,6 +168,9 @@ Parser demux                 Slot grant of the next step, header and   Flops, 30
                              fill counts, bits left, byte offset,
                              window base
 Parser read buffer           Read window of the slice column           RAM (section 5)
+Parser rate control          Fullness (16 bits), QP of the last eight  Flops, 32 entries
+                             blocks, block count modulo 8 and a flag
+                             for the first eight blocks
 ===========================  ========================================  ======================
 
 The decision reads its context in the multiply stage and writes it back on
@@ -186,6 +192,7 @@ Store           Unit        Words x width  Macros
 Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Slice contexts  decision    32 x 26        none, 832 bits in flops
 Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+k context       parser      240 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 ==============  ==========  =============  ==============================
 
@@ -194,8 +201,9 @@ A word of the line ring and of the raster ring holds eight YCoCg pixels of
 widest frame plus 32 words. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
-A line of the read buffer holds two beats. The design has 12 macros in every
-build.
+A line of the read buffer holds two beats. A word of the k context holds the
+k of every component and group of one block column of the frame. The design
+has 13 macros in every build.
 
 6 Frame Sequencing
 ==================
@@ -351,7 +359,8 @@ so the step always reads its head of seven slots from a register.
 ----------------
 
 One step serves four parsers side by side, the header funnel and the Y, Co
-and Cg funnels. Each funnel pulls its granted slots from the head and drops
+and Cg funnels. The code lengths of each group come from the k of the step,
+which is held in a register of its own. Each funnel pulls its granted slots from the head and drops
 the bits its last step consumed while it fills. The Golomb-Rice code starts
 of a group follow each other as one-hot vectors, so each code costs an AND-OR
 instead of a shift and an add. A short substream reads zeros past its fill,
@@ -361,7 +370,53 @@ The demux keeps the running context and the next segment's context in
 registers, and writes the running one back to the per-column store at the
 end of its segment.
 
-8.4 Reconstruction and output
+8.4 k context and rate control
+------------------------------
+
+Every block row of the frame visits the block columns 0 to FRAME_W / 8 - 1
+in order, whatever the number of slices per row. The k context is therefore
+one word per block column of the frame, and a block reads the word that the
+block above it wrote. Block row 0 of a slice uses the default k of its QP, so
+the store is never cleared.
+
+The QP and the k of the next block are worked out while the current block
+parses. In the clock after a step 3 (or after frame start) the next block's
+position is derived from the current tag and the store is read at its
+column. In the following clock the QP is taken from the slice column's ring
+(``QP_INIT`` for the first eight blocks of a slice), and the k word becomes
+the store word or, in block row 0, the default k of that QP. Both are loaded
+at step 3 of the current block, which fires at least three clocks after the
+read, so the step loop sees registers only.
+
+The k that a block leaves is formed one clock after each group's values are
+decoded. The group's sum of mapped levels saturates at 16 bits, which gives
+the same ``N + 3`` limit. The word is written two clocks after the block's
+step 3, and a read always falls one clock after a step 3, so the two never
+share a clock.
+
+Rate control follows the block costs in three stages as the blocks leave
+assembly: the fullness update (from ``T`` at block 0 of the slice, clamped
+to 16 bits), the count of thresholds passed, and the table read limited to
+``QP_MAX``. The result is written to entry ``n mod 8`` of the slice column's
+ring, which block ``n + 8`` reads at least six blocks later. The timing of the
+unit is listed in the following table.
+
+=================================  ========================================
+Event                              Clock
+=================================  ========================================
+k store read, next QP from ring    1 and 2 after step 3 of the block before
+Next k and QP in use               Step 3 of the block before
+k word written                     2 after step 3 of the block
+Fullness, threshold count, ring    2, 3 and 4 after step 3 of the block
+=================================  ========================================
+
+Levels are parsed in 16 bits but passed on ``sch_dblk_if`` in the 14 bits of
+``sch_val_t``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a
+level above 14 bits, and such a level reaches reconstruction reduced to its
+low 14 bits. The k context, the code lengths, the cost and the QP use the
+full value.
+
+8.5 Reconstruction and output
 -----------------------------
 
 Reconstruction rebuilds midpoint and two-color blocks and gives every other
@@ -412,11 +467,10 @@ they can be added without changing the units around them.
   ``CAND_PRESENT`` parameter (``5'b11000``) marks them absent, so their join
   slots count as held with nothing offered. The coder already codes the
   headers and groups of all five modes, and the parser parses them.
-* Neighbourhood store and k context. The decision and reconstruction drive
-  ``sch_rec_if`` with every reconstructed block, its mode and QP, and nothing
-  receives it yet. The coder codes the k that each group carries in its code,
-  and the parser reads every Golomb-Rice group with the default k for
-  QP_INIT.
-* Rate control. The ingest hands QP_INIT to every block as its QP, and the
-  block cost travels on ``sch_code_if`` and ``sch_dblk_if`` without being
-  used.
+* Neighbourhood store and k context in the encoder. The decision and
+  reconstruction drive ``sch_rec_if`` with every reconstructed block, its mode
+  and QP, and nothing receives it yet. The coder codes the k that each group
+  carries in its code.
+* Rate control in the encoder. The ingest hands QP_INIT to every block as its
+  QP, and the block cost travels on ``sch_code_if`` without being used. The
+  parser already mirrors rate control from the parsed costs.
