@@ -34,3 +34,5 @@ rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 dv/unit/dec_parse/sch_dec_parse_tb.sv
+dv/model/sch_model.cpp
+dv/unit/dec_parse/sch_dec_parse_dpi.cpp

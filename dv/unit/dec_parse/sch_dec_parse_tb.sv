@@ -17,6 +17,7 @@ module sch_dec_parse_tb #(
     parameter bit SPARSE        = 1'b0,
     parameter bit ALL_DPCM      = 1'b0,
     parameter bit RATE_COVER    = 1'b0,
+    parameter bit MODEL         = 1'b0,
     parameter int FRAMES        = 2,
     parameter int LATENCY       = 40,
     parameter bit SCH_HAS_10BIT = 1'b1,
@@ -615,6 +616,91 @@ module sch_dec_parse_tb #(
   endfunction
 
   // ===========================================================================
+  // Reference model
+  // ===========================================================================
+
+  import "DPI-C" function void sch_dp_table(
+    input int index,
+    input int threshold,
+    input int qp
+  );
+  import "DPI-C" function int sch_dp_encode(
+    input int frame_w,
+    input int frame_h,
+    input int slice_w,
+    input int slice_h,
+    input int depth,
+    input int bpp,
+    input int qp_init,
+    input int has_bp,
+    input int seed
+  );
+  import "DPI-C" function int sch_dp_overrun();
+  import "DPI-C" function int sch_dp_byte(input int address);
+  import "DPI-C" function int sch_dp_block(
+    input  int slice,
+    input  int n,
+    output int mode,
+    output int two,
+    output int param,
+    output int qp,
+    output int bits,
+    output int header_bits
+  );
+  import "DPI-C" function int sch_dp_group_bits(
+    input int slice,
+    input int n,
+    input int comp,
+    input int group
+  );
+
+  int model_blocks;
+  int model_modes  [5];
+
+  function automatic void model_frame();
+    int size;
+    for (int i = 0; i < 16; i++) sch_dp_table(i, qpt_th[i], qpt_qp[i]);
+    size =
+        sch_dp_encode(FRAME_W, FRAME_H, SLICE_W, SLICE_H, N, BPP, QP_INIT, SCH_HAS_BP, $urandom());
+    if (size < 0) $fatal(1, "the model refuses the configuration");
+    if (sch_dp_overrun() != 0) $fatal(1, "the model overran its own frame");
+    if (size < mem.size()) $fatal(1, "the model wrote %0d bytes of %0d", size, mem.size());
+    foreach (mem[i]) mem[i] = 8'(sch_dp_byte(i));
+  endfunction
+
+  // The testbench decoder is held to every field the model reports
+  function automatic void model_compare(int slice, int n, code_t code);
+    int mode;
+    int two;
+    int param;
+    int qp;
+    int bits;
+    int header_bits;
+    if (sch_dp_block(slice, n, mode, two, param, qp, bits, header_bits) == 0) begin
+      $fatal(1, "the model has no slice %0d block %0d", slice, n);
+    end
+    model_blocks++;
+    model_modes[mode]++;
+    if (code.mode != mode || (mode == ModeTwo && code.two != two)
+        || (mode == ModeBp && code.offset != param + 16) || code.qp != qp || code.cost != bits
+        || code.hdr_len != header_bits) begin
+      $fatal(
+          1,
+          "slice %0d block %0d: reference decoder mode %0d two %0d offset %0d qp %0d cost %0d header %0d, model %0d %0d %0d %0d %0d %0d",
+          slice, n, code.mode, code.two, code.offset, code.qp, code.cost, code.hdr_len, mode, two,
+          param + 16, qp, bits, header_bits);
+    end
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        if (code.len[comp][g] != sch_dp_group_bits(slice, n, comp, g)) begin
+          $fatal(1, "slice %0d block %0d comp %0d group %0d: reference length %0d, model %0d",
+                 slice, n, comp, g, code.len[comp][g], sch_dp_group_bits(slice, n, comp, g));
+        end
+      end
+    end
+  endfunction
+
+  // ===========================================================================
   // Expected frame
   // ===========================================================================
 
@@ -691,7 +777,10 @@ module sch_dec_parse_tb #(
       decode_slice(s, blocks);
       slice_codes[s] = decoded;
       frame_overruns += overruns;
-      if (!CORRUPT) begin
+      if (MODEL) begin
+        for (int n = 0; n < slice_codes[s].size(); n++) model_compare(s, n, slice_codes[s][n]);
+        if (overruns != 0) $fatal(1, "reference decoder overran model slice %0d", s);
+      end else if (!CORRUPT) begin
         for (int n = 0; n < slice_codes[s].size(); n++) begin
           if (slice_codes[s][n] != encoded[s][n]) begin
             $fatal(1, "reference decoder disagrees with encoder: slice %0d block %0d", s, n);
@@ -1194,7 +1283,8 @@ module sch_dec_parse_tb #(
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
     random_table();
-    for (int s = 0; s < Spr * Sr; s++) begin
+    if (MODEL) model_frame();
+    for (int s = 0; s < Spr * Sr && !MODEL; s++) begin
       if (CORRUPT) begin
         int ones;
         ones = $urandom_range(99);
@@ -1211,6 +1301,18 @@ module sch_dec_parse_tb #(
     $display(
         "INFO sch_dec_parse_tb: %0d blocks off QP_INIT, %0d QP table reads clamped, %0d groups with a carried k, %0d DPCM blocks",
         qp_moved, qp_clamped, k_carried, dpcm_blocks);
+    if (MODEL) begin
+      $display(
+          "INFO sch_dec_parse_tb: model blocks %0d: transform %0d, DPCM %0d, block prediction %0d, midpoint %0d, flat or two-color %0d",
+          model_blocks, model_modes[ModeXform], model_modes[ModeDpcm], model_modes[ModeBp],
+          model_modes[ModeMid], model_modes[ModeTwo]);
+      if (model_blocks != expected.size()) fail("the model did not report every block");
+      for (int mode = 0; mode < 5; mode++) begin
+        if (model_modes[mode] == 0 && (mode != ModeBp || SCH_HAS_BP)) begin
+          fail($sformatf("the model frame holds no block of mode %0d", mode));
+        end
+      end
+    end
     if (ALL_DPCM && dpcm_blocks != expected.size()) begin
       fail($sformatf("only %0d of %0d blocks are DPCM", dpcm_blocks, expected.size()));
     end

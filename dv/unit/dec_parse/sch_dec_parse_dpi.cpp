@@ -1,0 +1,202 @@
+// =============================================================================
+// sch_dec_parse_dpi.cpp : model-encoded frames for the parser testbench
+// =============================================================================
+
+#include <cstdint>
+#include <vector>
+
+#include "../../model/sch_model.h"
+
+namespace {
+
+// -----------------------------------------------------------------------------
+// State
+// -----------------------------------------------------------------------------
+
+struct Frame {
+  SchConfig cfg;
+  std::vector<uint8_t> mem;
+  std::vector<BlockInfo> blocks;
+  std::vector<int> first;  // index of block 0 of each slice
+  bool overrun = false;
+};
+
+Frame& frame() {
+  static Frame instance;
+  return instance;
+}
+
+// -----------------------------------------------------------------------------
+// Source image
+// -----------------------------------------------------------------------------
+
+class Random {
+ public:
+  explicit Random(uint32_t seed) : state_(seed * 2654435761u + 12345u) {}
+  uint32_t next() {
+    state_ ^= state_ << 13;
+    state_ ^= state_ >> 17;
+    state_ ^= state_ << 5;
+    return state_;
+  }
+  int below(int limit) { return int(next() % uint32_t(limit)); }
+
+ private:
+  uint32_t state_;
+};
+
+uint32_t pack(int r, int g, int b, int top) {
+  auto clip = [top](int v) { return uint32_t(v < 0 ? 0 : (v > top ? top : v)); };
+  return clip(r) | (clip(g) << 10) | (clip(b) << 20);
+}
+
+// Tiles of 16 by 16 pixels, each flat, two-colored, a gradient, fine or
+// coarse noise, stripes, or line pairs shifted copies of the pair above, so
+// that every mode wins somewhere.
+std::vector<uint32_t> make_image(int width, int height, int depth, uint32_t seed) {
+  Random random(seed);
+  const int top = (1 << depth) - 1;
+  std::vector<uint32_t> rgb(size_t(width) * height, 0);
+  for (int ty = 0; ty < height; ty += 16) {
+    for (int tx = 0; tx < width; tx += 16) {
+      const int kind = random.below(8);
+      const int r0 = random.below(top + 1);
+      const int g0 = random.below(top + 1);
+      const int b0 = random.below(top + 1);
+      const int r1 = random.below(top + 1);
+      const int g1 = random.below(top + 1);
+      const int b1 = random.below(top + 1);
+      const int amplitude = 1 + random.below(kind == 4 ? top : 8 << (depth - 8));
+      const int shift = random.below(9) - 4;
+      for (int y = ty; y < ty + 16 && y < height; ++y) {
+        for (int x = tx; x < tx + 16 && x < width; ++x) {
+          uint32_t px = 0;
+          const int dx = x - tx;
+          const int dy = y - ty;
+          switch (kind) {
+            case 0:
+              px = pack(r0, g0, b0, top);
+              break;
+            case 1:
+              px = random.below(2) ? pack(r0, g0, b0, top) : pack(r1, g1, b1, top);
+              break;
+            case 2:
+              px = pack(r0 + dx * (r1 - r0) / 16, g0 + dy * (g1 - g0) / 16,
+                        b0 + (dx + dy) * (b1 - b0) / 32, top);
+              break;
+            case 3:
+            case 4:
+              px = pack(r0 + random.below(2 * amplitude + 1) - amplitude,
+                        g0 + random.below(2 * amplitude + 1) - amplitude,
+                        b0 + random.below(2 * amplitude + 1) - amplitude, top);
+              break;
+            case 5:
+              px = ((x + shift) / 3) % 2 ? pack(r0, g0, b0, top) : pack(r1, g1, b1, top);
+              break;
+            default: {
+              // Line pairs repeat the pair above at a shift, over a noisy
+              // first pair, which block prediction codes best
+              const int sx = x + shift;
+              const int sy = y - 2;
+              const bool ready = sy >= 0 && sx >= 0 && sx < width && (sy < ty || sx < tx + 16);
+              px = ready ? rgb[size_t(sy) * width + sx]
+                         : pack(r0 + random.below(2 * amplitude + 1), g0 + random.below(2 * amplitude + 1),
+                                b0 + random.below(2 * amplitude + 1), top);
+              break;
+            }
+          }
+          rgb[size_t(y) * width + x] = px;
+        }
+      }
+    }
+  }
+  return rgb;
+}
+
+const BlockInfo* find(int slice, int n) {
+  const Frame& f = frame();
+  if (slice < 0 || size_t(slice) >= f.first.size()) return nullptr;
+  const size_t index = size_t(f.first[size_t(slice)]) + size_t(n);
+  if (f.first[size_t(slice)] < 0 || index >= f.blocks.size()) return nullptr;
+  const BlockInfo& info = f.blocks[index];
+  if (info.slice != slice || info.n != n) return nullptr;
+  return &info;
+}
+
+}  // namespace
+
+// -----------------------------------------------------------------------------
+// Imports of the testbench
+// -----------------------------------------------------------------------------
+
+extern "C" void sch_dp_table(int index, int threshold, int qp) {
+  if (index < 0 || index >= 16) return;
+  frame().cfg.th[index] = int16_t(threshold);
+  frame().cfg.qp[index] = uint8_t(qp);
+}
+
+// Encodes one frame with every mode allowed and decodes it again. Returns the
+// number of memory bytes, or -1 for a configuration the model refuses.
+extern "C" int sch_dp_encode(int frame_w, int frame_h, int slice_w, int slice_h, int depth,
+                             int bpp, int qp_init, int has_bp, int seed) {
+  Frame& f = frame();
+  f.cfg.frame_w = frame_w;
+  f.cfg.frame_h = frame_h;
+  f.cfg.slice_w = slice_w;
+  f.cfg.slice_h = slice_h;
+  f.cfg.depth = depth;
+  f.cfg.bpp = bpp;
+  f.cfg.qp_init = qp_init;
+  f.cfg.fm_base = 0;
+  f.cfg.mode_mask = SCH_MASK_ALL;
+  f.cfg.has_bp = has_bp != 0;
+  f.cfg.has_10bit = true;
+  f.cfg.threads = 1;
+  if (!sch_config_legal(f.cfg, nullptr)) return -1;
+
+  const std::vector<uint32_t> rgb = make_image(frame_w, frame_h, depth, uint32_t(seed));
+  std::vector<BlockInfo> encoded;
+  f.mem.clear();
+  sch_encode(f.cfg, rgb, f.mem, &encoded);
+
+  std::vector<uint32_t> decoded;
+  f.blocks.clear();
+  f.overrun = false;
+  sch_decode(f.cfg, f.mem, decoded, &f.blocks, &f.overrun);
+
+  const int slices = sch_spr(f.cfg) * sch_sr(f.cfg);
+  f.first.assign(size_t(slices), -1);
+  for (size_t i = 0; i < f.blocks.size(); ++i) {
+    const BlockInfo& info = f.blocks[i];
+    if (info.n == 0 && info.slice >= 0 && info.slice < slices) f.first[size_t(info.slice)] = int(i);
+  }
+  return int(f.mem.size());
+}
+
+extern "C" int sch_dp_overrun() { return frame().overrun ? 1 : 0; }
+
+extern "C" int sch_dp_byte(int address) {
+  const Frame& f = frame();
+  if (address < 0 || size_t(address) >= f.mem.size()) return 0;
+  return f.mem[size_t(address)];
+}
+
+// Returns 0 when the model has no such block
+extern "C" int sch_dp_block(int slice, int n, int* mode, int* two, int* param, int* qp, int* bits,
+                            int* header_bits) {
+  const BlockInfo* info = find(slice, n);
+  if (info == nullptr) return 0;
+  *mode = info->mode;
+  *two = info->two_color;
+  *param = info->param;
+  *qp = info->qp_rc;
+  *bits = info->bits;
+  *header_bits = info->header_bits;
+  return 1;
+}
+
+extern "C" int sch_dp_group_bits(int slice, int n, int comp, int group) {
+  const BlockInfo* info = find(slice, n);
+  if (info == nullptr || comp < 0 || comp > 2 || group < 0 || group > 3) return -1;
+  return info->group_bits[comp][group];
+}
