@@ -124,10 +124,18 @@ package sch_tb_dpi_pkg;
 
   import "DPI-C" function int tb_check_memory(input int id);
   import "DPI-C" function int tb_enc_pending();
+  import "DPI-C" function int tb_enc_last_headroom(input int id);
+  import "DPI-C" function int tb_cfg_forced_reserve();
   import "DPI-C" function int tb_mem_load(
     input string spec,
     input int seed,
     input int mask
+  );
+  import "DPI-C" function int tb_mem_corrupt(
+    input int kind,
+    input int amount,
+    input int seed,
+    input int components
   );
   import "DPI-C" function int tb_dec_expect(input int clear);
   import "DPI-C" function int tb_dec_expect_frame(
@@ -170,7 +178,17 @@ package sch_tb_dpi_pkg;
   import "DPI-C" function void tb_axi_unpoison_all();
   import "DPI-C" function void tb_axi_forget_writes();
   import "DPI-C" function int tb_axi_stat(input int which);
+  import "DPI-C" function int tb_axi_first(
+    input  int which,
+    output int address
+  );
   import "DPI-C" function int tb_cycle();
+  import "DPI-C" function void tb_rows_watch(input int on);
+  import "DPI-C" function void tb_rows_wait(
+    input int low,
+    input int high
+  );
+  import "DPI-C" function int tb_rows_check();
 
   // ---------------------------------------------------------------------------
   // Reset and report
