@@ -17,6 +17,7 @@ struct Frame {
   SchConfig cfg;
   std::vector<uint8_t> mem;
   std::vector<BlockInfo> blocks;
+  std::vector<SchDecTrace> trace;  // coding order
   std::vector<int> first;  // index of block 0 of each slice
   bool overrun = false;
 };
@@ -135,10 +136,9 @@ extern "C" void sch_dp_table(int index, int threshold, int qp) {
   frame().cfg.qp[index] = uint8_t(qp);
 }
 
-// Encodes one frame with every mode allowed and decodes it again. Returns the
-// number of memory bytes, or -1 for a configuration the model refuses.
-extern "C" int sch_dp_encode(int frame_w, int frame_h, int slice_w, int slice_h, int depth,
-                             int bpp, int qp_init, int has_bp, int seed) {
+// Returns 1 when the model takes the configuration
+extern "C" int sch_dp_config(int frame_w, int frame_h, int slice_w, int slice_h, int depth,
+                             int bpp, int qp_init, int has_bp) {
   Frame& f = frame();
   f.cfg.frame_w = frame_w;
   f.cfg.frame_h = frame_h;
@@ -152,17 +152,35 @@ extern "C" int sch_dp_encode(int frame_w, int frame_h, int slice_w, int slice_h,
   f.cfg.has_bp = has_bp != 0;
   f.cfg.has_10bit = true;
   f.cfg.threads = 1;
-  if (!sch_config_legal(f.cfg, nullptr)) return -1;
+  return sch_config_legal(f.cfg, nullptr) ? 1 : 0;
+}
 
-  const std::vector<uint32_t> rgb = make_image(frame_w, frame_h, depth, uint32_t(seed));
-  std::vector<BlockInfo> encoded;
+// Encodes a synthetic image with every mode allowed. Returns the number of
+// memory bytes.
+extern "C" int sch_dp_encode(int seed) {
+  Frame& f = frame();
+  const std::vector<uint32_t> rgb = make_image(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth,
+                                               uint32_t(seed));
   f.mem.clear();
-  sch_encode(f.cfg, rgb, f.mem, &encoded);
+  sch_encode(f.cfg, rgb, f.mem, nullptr);
+  return int(f.mem.size());
+}
 
+extern "C" void sch_dp_resize(int bytes) { frame().mem.assign(size_t(bytes), 0); }
+
+extern "C" void sch_dp_set_byte(int address, int value) {
+  Frame& f = frame();
+  if (address >= 0 && size_t(address) < f.mem.size()) f.mem[size_t(address)] = uint8_t(value);
+}
+
+// Decodes the memory image with traces. Returns the number of blocks.
+extern "C" int sch_dp_decode() {
+  Frame& f = frame();
   std::vector<uint32_t> decoded;
   f.blocks.clear();
+  f.trace.clear();
   f.overrun = false;
-  sch_decode(f.cfg, f.mem, decoded, &f.blocks, &f.overrun);
+  sch_decode_trace(f.cfg, f.mem, decoded, &f.blocks, &f.trace, &f.overrun);
 
   const int slices = sch_spr(f.cfg) * sch_sr(f.cfg);
   f.first.assign(size_t(slices), -1);
@@ -170,7 +188,7 @@ extern "C" int sch_dp_encode(int frame_w, int frame_h, int slice_w, int slice_h,
     const BlockInfo& info = f.blocks[i];
     if (info.n == 0 && info.slice >= 0 && info.slice < slices) f.first[size_t(info.slice)] = int(i);
   }
-  return int(f.mem.size());
+  return int(f.trace.size());
 }
 
 extern "C" int sch_dp_overrun() { return frame().overrun ? 1 : 0; }
@@ -199,4 +217,43 @@ extern "C" int sch_dp_group_bits(int slice, int n, int comp, int group) {
   const BlockInfo* info = find(slice, n);
   if (info == nullptr || comp < 0 || comp > 2 || group < 0 || group > 3) return -1;
   return info->group_bits[comp][group];
+}
+
+// Block i of the decoder trace in coding order; returns 0 past the end
+extern "C" int sch_dp_trace(int i, int* slice, int* n, int* mode, int* two, int* map, int* param,
+                            int* qp, int* header_bits, int* bits) {
+  const Frame& f = frame();
+  if (i < 0 || size_t(i) >= f.trace.size()) return 0;
+  const SchDecTrace& t = f.trace[size_t(i)];
+  *slice = t.slice;
+  *n = t.n;
+  *mode = t.mode;
+  *two = t.two_color;
+  *map = int(t.map);
+  *param = t.param;
+  *qp = t.qp_rc;
+  *header_bits = t.header_bits;
+  *bits = t.bits;
+  return 1;
+}
+
+extern "C" int sch_dp_trace_level(int i, int comp, int index) {
+  const Frame& f = frame();
+  if (i < 0 || size_t(i) >= f.trace.size() || comp < 0 || comp > 2 || index < 0 || index > 15)
+    return -1;
+  return f.trace[size_t(i)].levels[comp][index];
+}
+
+extern "C" int sch_dp_trace_k(int i, int comp, int group) {
+  const Frame& f = frame();
+  if (i < 0 || size_t(i) >= f.trace.size() || comp < 0 || comp > 2 || group < 0 || group > 3)
+    return -1;
+  return f.trace[size_t(i)].k_in[comp][group];
+}
+
+extern "C" int sch_dp_trace_group_bits(int i, int comp, int group) {
+  const Frame& f = frame();
+  if (i < 0 || size_t(i) >= f.trace.size() || comp < 0 || comp > 2 || group < 0 || group > 3)
+    return -1;
+  return f.trace[size_t(i)].group_bits[comp][group];
 }

@@ -624,7 +624,7 @@ module sch_dec_parse_tb #(
     input int threshold,
     input int qp
   );
-  import "DPI-C" function int sch_dp_encode(
+  import "DPI-C" function int sch_dp_config(
     input int frame_w,
     input int frame_h,
     input int slice_w,
@@ -632,10 +632,43 @@ module sch_dec_parse_tb #(
     input int depth,
     input int bpp,
     input int qp_init,
-    input int has_bp,
-    input int seed
+    input int has_bp
   );
+  import "DPI-C" function int sch_dp_encode(input int seed);
+  import "DPI-C" function void sch_dp_resize(input int bytes);
+  import "DPI-C" function void sch_dp_set_byte(
+    input int address,
+    input int value
+  );
+  import "DPI-C" function int sch_dp_decode();
   import "DPI-C" function int sch_dp_overrun();
+  import "DPI-C" function int sch_dp_trace(
+    input  int i,
+    output int slice,
+    output int n,
+    output int mode,
+    output int two,
+    output int map,
+    output int param,
+    output int qp,
+    output int header_bits,
+    output int bits
+  );
+  import "DPI-C" function int sch_dp_trace_level(
+    input int i,
+    input int comp,
+    input int index
+  );
+  import "DPI-C" function int sch_dp_trace_k(
+    input int i,
+    input int comp,
+    input int group
+  );
+  import "DPI-C" function int sch_dp_trace_group_bits(
+    input int i,
+    input int comp,
+    input int group
+  );
   import "DPI-C" function int sch_dp_byte(input int address);
   import "DPI-C" function int sch_dp_block(
     input  int slice,
@@ -655,18 +688,114 @@ module sch_dec_parse_tb #(
   );
 
   int model_blocks;
-  int model_modes  [5];
+  int model_checked;
+  int model_modes[5];
 
+  // A corrupted image goes to the model, a clean one comes from it
   function automatic void model_frame();
     int size;
     for (int i = 0; i < 16; i++) sch_dp_table(i, qpt_th[i], qpt_qp[i]);
-    size =
-        sch_dp_encode(FRAME_W, FRAME_H, SLICE_W, SLICE_H, N, BPP, QP_INIT, SCH_HAS_BP, $urandom());
-    if (size < 0) $fatal(1, "the model refuses the configuration");
-    if (sch_dp_overrun() != 0) $fatal(1, "the model overran its own frame");
-    if (size < mem.size()) $fatal(1, "the model wrote %0d bytes of %0d", size, mem.size());
-    foreach (mem[i]) mem[i] = 8'(sch_dp_byte(i));
+    if (sch_dp_config(FRAME_W, FRAME_H, SLICE_W, SLICE_H, N, BPP, QP_INIT, SCH_HAS_BP) == 0) begin
+      $fatal(1, "the model refuses the configuration");
+    end
+    if (CORRUPT) begin
+      sch_dp_resize(mem.size());
+      foreach (mem[i]) sch_dp_set_byte(i, mem[i]);
+    end else begin
+      size = sch_dp_encode($urandom());
+      if (size < mem.size()) $fatal(1, "the model wrote %0d bytes of %0d", size, mem.size());
+      foreach (mem[i]) mem[i] = 8'(sch_dp_byte(i));
+    end
+    if (sch_dp_decode() != FrameBlocks) $fatal(1, "the model traced the wrong number of blocks");
+    if (!CORRUPT && sch_dp_overrun() != 0) $fatal(1, "the model overran its own frame");
   endfunction
+
+  // The parsed block against the model's decoder trace, entry by entry in
+  // coding order
+  task automatic model_check_block(int index);
+    int slice;
+    int n;
+    int mode;
+    int two;
+    int map;
+    int param;
+    int qp;
+    int header_bits;
+    int bits;
+    if (sch_dp_trace(index, slice, n, mode, two, map, param, qp, header_bits, bits) == 0) begin
+      fail($sformatf("block %0d is past the model's trace", index));
+      return;
+    end
+    if (int'(dblk.tag.slice) != slice || int'(dblk.tag.n) != n || int'(dblk.code.mode) != mode
+        || int'(dblk.cost) != bits || int'(dblk.code.hdr_len) != header_bits
+        || int'(dblk.qp) != qp || (mode == ModeTwo && int'(dblk.code.two) != two)
+        || (mode == ModeTwo && two != 0 && int'(dblk.code.map) != map)
+        || (mode == ModeBp && int'(dblk.code.offset) != param + 16)) begin
+      fail($sformatf(
+           "block %0d slice %0d n %0d mode %0d two %0d map %h offset %0d qp %0d header %0d cost %0d, model slice %0d n %0d: %0d %0d %h %0d %0d %0d %0d",
+           index,
+           dblk.tag.slice,
+           dblk.tag.n,
+           dblk.code.mode,
+           dblk.code.two,
+           dblk.code.map,
+           dblk.code.offset,
+           dblk.qp,
+           dblk.code.hdr_len,
+           dblk.cost,
+           slice,
+           n,
+           mode,
+           two,
+           map,
+           param + 16,
+           qp,
+           header_bits,
+           bits
+           ));
+    end
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int g = 0; g < 4; g++) begin
+        if (int'(dblk.code.comp[comp].k[g]) != sch_dp_trace_k(
+                index, comp, g
+            ) || int'(dblk.code.comp[comp].len[g]) != sch_dp_trace_group_bits(
+                index, comp, g
+            )) begin
+          fail($sformatf(
+               "block %0d comp %0d group %0d k %0d len %0d, model %0d %0d",
+               index,
+               comp,
+               g,
+               dblk.code.comp[comp].k[g],
+               dblk.code.comp[comp].len[g],
+               sch_dp_trace_k(
+                   index, comp, g
+               ),
+               sch_dp_trace_group_bits(
+                   index, comp, g
+               )
+               ));
+        end
+      end
+      for (int i = 0; i < 16; i++) begin
+        int level;
+        level = sch_dp_trace_level(index, comp, i);
+        // a flat block's second colour is not parsed
+        if (mode == ModeTwo && two == 0 && i == 1) level = 0;
+        if (int'(dblk.code.comp[comp].val[i]) != (level & ((1 << ValW) - 1))) begin
+          fail($sformatf(
+               "block %0d comp %0d level %0d is %0d, model %0d",
+               index,
+               comp,
+               i,
+               dblk.code.comp[comp].val[i],
+               level
+               ));
+        end
+      end
+    end
+    model_checked++;
+  endtask
 
   // The testbench decoder is held to every field the model reports
   function automatic void model_compare(int slice, int n, code_t code);
@@ -779,7 +908,7 @@ module sch_dec_parse_tb #(
       frame_overruns += overruns;
       if (MODEL) begin
         for (int n = 0; n < slice_codes[s].size(); n++) model_compare(s, n, slice_codes[s][n]);
-        if (overruns != 0) $fatal(1, "reference decoder overran model slice %0d", s);
+        if (!CORRUPT && overruns != 0) $fatal(1, "reference decoder overran model slice %0d", s);
       end else if (!CORRUPT) begin
         for (int n = 0; n < slice_codes[s].size(); n++) begin
           if (slice_codes[s][n] != encoded[s][n]) begin
@@ -951,6 +1080,7 @@ module sch_dec_parse_tb #(
       return;
     end
     entry = expected[blocks_seen];
+    if (MODEL) model_check_block(blocks_seen);
     if (dblk.tag !== entry.tag) begin
       fail($sformatf("block %0d tag %p, expected %p", blocks_seen, dblk.tag, entry.tag));
     end
@@ -1283,18 +1413,18 @@ module sch_dec_parse_tb #(
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
     random_table();
-    if (MODEL) model_frame();
-    for (int s = 0; s < Spr * Sr && !MODEL; s++) begin
+    for (int s = 0; s < Spr * Sr; s++) begin
       if (CORRUPT) begin
         int ones;
         ones = $urandom_range(99);
         for (int i = 0; i < SliceBytes; i++) begin
           mem[s*SliceBytes+i] = $urandom_range(99) < ones ? 8'hff : 8'($urandom());
         end
-      end else begin
+      end else if (!MODEL) begin
         encode_slice(s, (slice_width(s % Spr) / 8) * Segments);
       end
     end
+    if (MODEL) model_frame();
     build_expected();
     $display("INFO sch_dec_parse_tb: %0d slices per row, %0d rows, %0d overrun steps per frame",
              Spr, Sr, frame_overruns);
@@ -1359,6 +1489,9 @@ module sch_dec_parse_tb #(
 
     if (MID_RESET && !reset_done) fail("the reset in mid-frame did not happen");
     if (CORRUPT && overruns_total == 0) fail("corrupted data raised no overrun");
+    if (MODEL && model_checked < blocks_total) begin
+      fail($sformatf("%0d blocks checked against the model of %0d", model_checked, blocks_total));
+    end
     if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
     if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
     if (errors == 0) begin

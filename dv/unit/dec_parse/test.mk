@@ -25,7 +25,8 @@ UNIT_TESTS += dec_parse_small dec_parse_narrow dec_parse_wide_rate dec_parse_wid
   dec_parse_rc_long dec_parse_rc_reset dec_parse_rc_random_start dec_parse_rc_corrupt \
   dec_parse_dpcm_rate dec_parse_dpcm_column_rate \
   dec_parse_model_small dec_parse_model_narrow dec_parse_model_wide dec_parse_model_sliver \
-  dec_parse_model_column dec_parse_model_reset dec_parse_model_random_start dec_parse_model_nobp
+  dec_parse_model_column dec_parse_model_reset dec_parse_model_random_start dec_parse_model_nobp \
+  dec_parse_model_corrupt dec_parse_model_corrupt_narrow
 
 TEST_dec_parse_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,1,$(DEC_PARSE_SMALL))
 TEST_dec_parse_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,2,$(DEC_PARSE_NARROW))
@@ -64,3 +65,5 @@ TEST_dec_parse_model_column       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_
 TEST_dec_parse_model_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,46,$(DEC_PARSE_SPR17) MODEL=1 MID_RESET=1)
 TEST_dec_parse_model_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,47,$(DEC_PARSE_SMALL) MODEL=1,sch_dec_parse)
 TEST_dec_parse_model_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,48,$(DEC_PARSE_SMALL) MODEL=1 SCH_HAS_BP=0)
+TEST_dec_parse_model_corrupt        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,49,$(DEC_PARSE_DEEP) MODEL=1 CORRUPT=1)
+TEST_dec_parse_model_corrupt_narrow = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,50,$(DEC_PARSE_SLIVER) MODEL=1 CORRUPT=1)
