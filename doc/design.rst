@@ -386,7 +386,9 @@ column. In the following clock the QP is taken from the slice column's ring
 (``QP_INIT`` for the first eight blocks of a slice), and the k word becomes
 the store word or, in block row 0, the default k of that QP. Both are loaded
 at step 3 of the current block, which fires at least three clocks after the
-read, so the step loop sees registers only.
+read, so the step loop sees registers only. Every parsed block carries its
+QP on ``sch_dblk_if`` and the k of each group in ``code.comp[c].k``, for
+every mode, so a midpoint or two-color block shows the k it passes on.
 
 The k that a block leaves is formed one clock after each group's values are
 decoded. The group's sum of mapped levels saturates at 16 bits, which gives
