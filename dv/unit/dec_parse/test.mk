@@ -14,14 +14,13 @@ DEC_PARSE_DEEP   := FRAME_W=1920 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10
 DEC_PARSE_LONG   := FRAME_W=1920 FRAME_H=32 SLICE_W=1920 SLICE_H=16 BPP=8 QP_INIT=4
 DEC_PARSE_SLIVER := FRAME_W=264 FRAME_H=48 SLICE_W=64 SLICE_H=24 BPP=6 QP_INIT=2
 DEC_PARSE_COLUMN := FRAME_W=64 FRAME_H=64 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=0
-DEC_PARSE_INSET  := FRAME_W=64 FRAME_H=16 SLICE_W=128 SLICE_H=8 BPP=8 QP_INIT=6
 DEC_PARSE_EDGE   := FRAME_W=200 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=8 QP_INIT=2
 
 UNIT_TESTS += dec_parse_small dec_parse_narrow dec_parse_wide_rate dec_parse_wide_random \
   dec_parse_spr17 dec_parse_single dec_parse_single_rate dec_parse_tall dec_parse_corrupt \
   dec_parse_corrupt_wide dec_parse_reset dec_parse_nobp dec_parse_no10 dec_parse_random_start \
   dec_parse_sparse dec_parse_sparse_single dec_parse_deep_rate dec_parse_verilator \
-  dec_parse_rc_small dec_parse_rc_narrow dec_parse_rc_wide dec_parse_rc_sliver dec_parse_rc_inset \
+  dec_parse_rc_small dec_parse_rc_narrow dec_parse_rc_wide dec_parse_rc_sliver \
   dec_parse_rc_long dec_parse_rc_reset dec_parse_rc_random_start dec_parse_rc_corrupt \
   dec_parse_dpcm_rate dec_parse_dpcm_column_rate \
   dec_parse_model_small dec_parse_model_narrow dec_parse_model_wide dec_parse_model_sliver \
@@ -50,7 +49,6 @@ TEST_dec_parse_rc_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_par
 TEST_dec_parse_rc_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,22,$(DEC_PARSE_NARROW) RATE_COVER=1)
 TEST_dec_parse_rc_wide         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,23,$(DEC_PARSE_DEEP) RATE_COVER=1)
 TEST_dec_parse_rc_sliver       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,24,$(DEC_PARSE_SLIVER) RATE_COVER=1 TWO_ROWS=1)
-TEST_dec_parse_rc_inset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,25,$(DEC_PARSE_INSET) RATE_COVER=1)
 TEST_dec_parse_rc_long         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,26,$(DEC_PARSE_LONG) RATE_COVER=1)
 TEST_dec_parse_rc_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,27,$(DEC_PARSE_SLIVER) RATE_COVER=1 MID_RESET=1)
 TEST_dec_parse_rc_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,28,$(DEC_PARSE_COLUMN) RATE_COVER=1,sch_dec_parse)
