@@ -54,6 +54,10 @@ rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_header.sv
 rtl/sch_dec_parse_group.sv
 rtl/sch_dec_parse.sv
+rtl/sch_dec_recon_pkg.sv
+rtl/sch_dec_recon_above.sv
+rtl/sch_dec_recon_prep.sv
+rtl/sch_dec_recon_wave.sv
 rtl/sch_dec_recon.sv
 rtl/sch_dec_out.sv
 rtl/sch_top.sv

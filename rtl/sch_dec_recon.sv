@@ -4,6 +4,7 @@
 
 module sch_dec_recon
   import sch_pkg::*;
+  import sch_dec_recon_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
@@ -17,87 +18,136 @@ module sch_dec_recon
           sch_rec_if.src    rec
 );
 
-  localparam int ShiftW = 4;
-
-  logic        depth10;
-  int unsigned rate;
+  logic depth10;
 
   assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
-  assign rate    = rate_index(depth10, cfg.fmt.bpp);
 
   // ===========================================================================
-  // Sample rebuild
+  // Input stage
   // ===========================================================================
 
-  function automatic logic [CW-1:0] midpoint_sample(logic [CW-1:0] code, int comp,
-                                                    int unsigned rate_sel, logic wide);
-    logic [ShiftW-1:0] shift;
-    logic [    CW-1:0] kept;
-    shift = ShiftW'(comp_width(comp, wide) - mid_bits(comp, rate_sel));
-    kept  = code << shift;
-    return kept | (CW'(1) << (shift - 1'b1));
-  endfunction
+  // A block waits here until the window holds the row above around it.
+  logic                   take;
+  logic                   frame_start;
+  logic                   in_valid;
+  rc_in_t                 in_blk;
+  logic   [BlockColW-1:0] in_col;
+  logic                   aligned;
+  logic                   leave;
+  logic                   pre_valid;
 
-  // A chroma colour of unsigned zero lies one below the range; only corrupted
-  // data carries it, and it is clamped like every other reconstruction.
-  function automatic logic [CW-1:0] color_sample(logic [CW-1:0] value, int comp);
-    logic [CW-1:0] sample;
-    sample = value;
-    if (comp != 0 && sample == '0) sample = CW'(1);
-    return sample;
-  endfunction
+  assign take        = blk.valid && blk.ready;
+  assign frame_start = take && blk.tag.slice == '0 && blk.tag.n == '0;
+  assign in_col      = in_blk.tag.slice_x0 + in_blk.tag.col;
+  assign leave       = aligned && !pre_valid;
+  assign blk.ready   = rst_n && (!in_valid || leave);
 
-  sch_blk_t block_pix;
-  logic     bp_refused;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+    end else if (take) begin
+      in_valid <= 1'b1;
+    end else if (leave) begin
+      in_valid <= 1'b0;
+    end
+  end
 
-  assign bp_refused = !SCH_HAS_BP && blk.code.mode == ModeBp;
-
-  always_comb begin
-    for (int i = 0; i < BlockPixels; i++) begin
-      block_pix[i] = ycc_midpoint(depth10);
-      if (blk.code.mode == ModeMid) begin
-        for (int comp = 0; comp < 3; comp++) begin
-          block_pix[i] = from_unsigned(
-            block_pix[i],
-            comp,
-            midpoint_sample(
-              blk.code.comp[comp].val[i][CW-1:0], comp, rate, depth10
-            ),
-            depth10
-          );
-        end
-      end else if (blk.code.mode == ModeTwo) begin
-        for (int comp = 0; comp < 3; comp++) begin
-          block_pix[i] = from_unsigned(
-            block_pix[i],
-            comp,
-            color_sample(
-              blk.code.comp[comp].val[(blk.code.two&&blk.code.map[i])?1 : 0][CW-1:0], comp
-            ),
-            depth10
-          );
-        end
-      end
+  always_ff @(posedge clk) begin
+    if (take) begin
+      in_blk.tag         <= blk.tag;
+      in_blk.qp          <= blk.qp;
+      in_blk.code        <= blk.code;
+      in_blk.fmt.depth10 <= depth10;
+      in_blk.fmt.rate    <= 2'(rate_index(depth10, cfg.fmt.bpp));
+      in_blk.fmt.cols    <= BlockColW'(cfg.fmt.frame_w >> 3);
     end
   end
 
   // ===========================================================================
-  // Output register
+  // Line pair above
   // ===========================================================================
 
-  logic           take;
-  logic [QpW-1:0] block_qp;
+  sch_window_t                 window;
+  logic                        out_load;
+  rc_info_t                    done_info;
+  sch_blk_t                    done_pix;
+  logic        [BlockColW-1:0] out_col;
+  logic                        out_first;
 
-  assign take      = blk.valid && blk.ready;
-  assign blk.ready = rst_n && (!pix.valid || pix.ready);
+  // The column is taken with the load, and the lines are written from the
+  // output register in the two clocks after it.
+  assign out_col   = done_info.tag.slice_x0 + done_info.tag.col;
+  assign out_first = done_info.tag.slice == '0 && done_info.tag.n == '0;
 
-  always_comb begin
-    case (blk.code.mode)
-      ModeMid: block_qp = qp_max(depth10);
-      ModeTwo: block_qp = '0;
-      default: block_qp = blk.qp;
-    endcase
+  sch_dec_recon_above u_above (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_start     (frame_start),
+      .frame_cols      (BlockColW'(cfg.fmt.frame_w >> 3)),
+      .frame_rows      (BlockRowW'(cfg.fmt.frame_h >> 1)),
+      .in_valid        (in_valid),
+      .in_col          (in_col),
+      .in_cols         (in_blk.fmt.cols),
+      .aligned         (aligned),
+      .leave           (leave),
+      .leave_row_end   (in_col == in_blk.fmt.cols - 1'b1),
+      .leave_frame_last(in_blk.tag.frame_last),
+      .window          (window),
+      .out_load        (out_load),
+      .out_col         (out_col),
+      .out_first       (out_first),
+      .out_pix         (pix.pix)
+  );
+
+  // ===========================================================================
+  // Block-wide stage
+  // ===========================================================================
+
+  rc_pre_t pre_next;
+  rc_pre_t pre;
+  logic    pre_take;
+
+  sch_dec_recon_prep #(
+      .SCH_HAS_BP(SCH_HAS_BP)
+  ) u_prep (
+      .blk   (in_blk),
+      .window(window),
+      .pre   (pre_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_valid <= 1'b0;
+    end else if (leave) begin
+      pre_valid <= 1'b1;
+    end else if (pre_take) begin
+      pre_valid <= 1'b0;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (leave) pre <= pre_next;
+  end
+
+  // ===========================================================================
+  // Wavefront
+  // ===========================================================================
+
+  sch_dec_recon_wave u_wave (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .pre_valid(pre_valid),
+      .pre      (pre),
+      .pre_take (pre_take),
+      .out_ready(!pix.valid || pix.ready),
+      .done     (out_load),
+      .done_info(done_info),
+      .done_pix (done_pix)
+  );
+
+  // ===========================================================================
+  // Output register
+  // ===========================================================================
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,29 +155,29 @@ module sch_dec_recon
       rec.valid          <= 1'b0;
       ctl.bp_unsupported <= 1'b0;
     end else begin
-      if (take) begin
+      if (out_load) begin
         pix.valid <= 1'b1;
       end else if (pix.ready) begin
         pix.valid <= 1'b0;
       end
-      rec.valid          <= take;
-      ctl.bp_unsupported <= take && bp_refused;
+      rec.valid          <= out_load;
+      ctl.bp_unsupported <= out_load && done_info.bp_refused;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      pix.tag  <= blk.tag;
-      pix.pix  <= block_pix;
-      rec.tag  <= blk.tag;
-      rec.mode <= blk.code.mode;
-      rec.qp   <= block_qp;
-      rec.pix  <= block_pix;
+    if (out_load) begin
+      pix.tag  <= done_info.tag;
+      pix.pix  <= done_pix;
+      rec.tag  <= done_info.tag;
+      rec.mode <= done_info.mode;
+      rec.qp   <= done_info.qp;
+      rec.pix  <= done_pix;
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the cost is carried for rate control, which is not built yet
+  // the cost drives rate control in the parser only
   logic [CostW-1:0] unused_cost;
   assign unused_cost = blk.cost;
   /* verilator lint_on UNUSEDSIGNAL */

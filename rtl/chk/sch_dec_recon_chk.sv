@@ -1,5 +1,5 @@
 // =============================================================================
-// sch_dec_recon_chk.sv : reconstruction handshake and pulse checker
+// sch_dec_recon_chk.sv : reconstruction handshake, order and range checker
 // =============================================================================
 
 module sch_dec_recon_chk
@@ -12,7 +12,7 @@ module sch_dec_recon_chk
     input logic                depth10,
     input logic                blk_valid,
     input logic                blk_ready,
-    input sch_mode_e           blk_mode,
+    input sch_tag_t            blk_tag,
     input logic                pix_valid,
     input logic                pix_ready,
     input sch_tag_t            pix_tag,
@@ -24,6 +24,11 @@ module sch_dec_recon_chk
     input sch_blk_t            rec_pix,
     input logic                bp_unsupported
 );
+
+  // Input register, block-wide stage, two wavefront stages and the block
+  // that finishes in the output register's load
+  localparam int MaxInFlight = 5;
+  localparam int OrderDepth = 8;
 
   sch_hs_chk #(
       .WIDTH($bits(sch_tag_t) + $bits(sch_blk_t))
@@ -43,10 +48,6 @@ module sch_dec_recon_chk
   assert property (@(posedge clk) !rst_n |=> !rec_valid && !bp_unsupported)
   else $error("%m: rec or bp_unsupported high in reset");
 
-  a_rec_per_block :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == $past(blk_valid && blk_ready))
-  else $error("%m: rec pulse does not follow an accepted block");
-
   a_rec_matches_pix :
   assert property (@(posedge clk) disable iff (!rst_n)
       rec_valid |-> pix_valid && rec_tag == pix_tag && rec_pix == pix_pix)
@@ -64,10 +65,68 @@ module sch_dec_recon_chk
       bp_unsupported == (rec_valid && rec_mode == ModeBp && !SCH_HAS_BP))
   else $error("%m: bp_unsupported does not match the block");
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // the input mode is kept for waveform reading
-  sch_mode_e unused_mode;
-  assign unused_mode = blk_mode;
-  /* verilator lint_on UNUSEDSIGNAL */
+  a_rec_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> !$isunknown(
+      {rec_tag, rec_mode, rec_qp, rec_pix}
+  ))
+  else $error("%m: reconstruction carries unknown bits");
+
+  // ===========================================================================
+  // Sample range
+  // ===========================================================================
+
+  logic in_range;
+
+  always_comb begin
+    int high;
+    high     = depth10 ? 1023 : 255;
+    in_range = 1'b1;
+    for (int i = 0; i < BlockPixels; i++) begin
+      if (int'(rec_pix[i].y) > high) in_range = 1'b0;
+      if (int'(rec_pix[i].co) > high || int'(rec_pix[i].co) < -high) in_range = 1'b0;
+      if (int'(rec_pix[i].cg) > high || int'(rec_pix[i].cg) < -high) in_range = 1'b0;
+    end
+  end
+
+  a_rec_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> in_range)
+  else $error("%m: reconstructed sample out of range");
+
+  // ===========================================================================
+  // Block order
+  // ===========================================================================
+
+  sch_tag_t                             order     [OrderDepth];
+  logic        [$clog2(OrderDepth)-1:0] order_in;
+  logic        [$clog2(OrderDepth)-1:0] order_out;
+  int unsigned                          in_flight;
+  logic                                 take;
+
+  assign take = blk_valid && blk_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_in  <= '0;
+      order_out <= '0;
+      in_flight <= 0;
+    end else begin
+      if (take) begin
+        order[order_in] <= blk_tag;
+        order_in        <= order_in + 1'b1;
+      end
+      if (rec_valid) order_out <= order_out + 1'b1;
+      in_flight <= in_flight + (take ? 1 : 0) - (rec_valid ? 1 : 0);
+    end
+  end
+
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight <= MaxInFlight && (rec_valid -> in_flight != 0))
+  else $error("%m: %0d blocks in flight", in_flight);
+
+  a_rec_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && in_flight != 0 |-> rec_tag == order[order_out])
+  else $error("%m: block left out of order");
 
 endmodule

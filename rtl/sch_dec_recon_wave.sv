@@ -1,0 +1,258 @@
+// =============================================================================
+// sch_dec_recon_wave.sv : DPCM wavefront and block assembly
+// =============================================================================
+
+module sch_dec_recon_wave
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+  import sch_xform_pkg::*;
+  import sch_dec_recon_pkg::*;
+(
+    input  logic     clk,
+    input  logic     rst_n,
+    input  logic     pre_valid,
+    input  rc_pre_t  pre,
+    output logic     pre_take,
+    input  logic     out_ready,
+    output logic     done,
+    output rc_info_t done_info,
+    output sch_blk_t done_pix
+);
+
+  // ===========================================================================
+  // Transform rebuild and predictor choice
+  // ===========================================================================
+
+  rc_blk_t  next_blk;
+  sch_blk_t xform_pix;
+
+  always_comb begin
+    xform_pix = '0;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int line = 0; line < 2; line++) begin
+          xf_icore4_t x;
+          x = xf_core_inv(pre.haar[comp][half][line]);
+          for (int j = 0; j < 4; j++) begin
+            xform_pix[BlockW*line+4*half+j] = set_comp(
+              xform_pix[BlockW*line+4*half+j],
+              comp,
+              xf_recon(
+                x[j], pre.half_pred[comp][half], comp, pre.depth10)
+            );
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    next_blk            = '0;
+    next_blk.tag        = pre.tag;
+    next_blk.mode       = pre.mode;
+    next_blk.block_qp   = pre.block_qp;
+    next_blk.bp_refused = pre.bp_refused;
+    next_blk.dpcm       = pre.mode == ModeDpcm;
+    next_blk.depth10    = pre.depth10;
+    next_blk.left_edge  = pre.left_edge;
+    next_blk.above      = pre.above;
+    next_blk.pred       = pre.above ? pick_predictor(pre.error) : 3'd1;
+    next_blk.shift      = pre.shift;
+    next_blk.level      = pre.level;
+    next_blk.upper      = pre.upper;
+    next_blk.pix        = pre.mode == ModeXform ? xform_pix : pre.pix;
+  end
+
+  // ===========================================================================
+  // Step control
+  // ===========================================================================
+
+  // Line 0 reconstructs one column pair per step and line 1 follows one step
+  // behind, so a block takes four steps and the next block's line 0 runs
+  // while line 1 finishes.
+  logic           advance;
+  logic           l0_valid;
+  logic     [1:0] l0_pair;
+  rc_blk_t        l0;
+  logic           l1_valid;
+  rc_pair_t       l1;
+
+  assign advance  = !(l1_valid && l1.pair == 2'd3 && !out_ready);
+  assign pre_take = advance && pre_valid && (!l0_valid || l0_pair == 2'd3);
+  assign done     = advance && l1_valid && l1.pair == 2'd3;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      l0_valid <= 1'b0;
+      l0_pair  <= '0;
+      l1_valid <= 1'b0;
+    end else if (advance) begin
+      l1_valid <= l0_valid;
+      if (!l0_valid || l0_pair == 2'd3) begin
+        l0_valid <= pre_valid;
+        l0_pair  <= '0;
+      end else begin
+        l0_pair <= l0_pair + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pre_take) l0 <= next_blk;
+  end
+
+  // ===========================================================================
+  // Line 0
+  // ===========================================================================
+
+  sch_ycc_t       l0_left;
+  sch_ycc_t [1:0] l0_out;
+  logic           l0_first;
+
+  assign l0_first = l0.left_edge && l0_pair == '0;
+
+  always_comb begin
+    l0_out = '0;
+    for (int comp = 0; comp < 3; comp++) begin
+      sch_smp_t mid, a, b, c, r0, r1;
+      int unsigned x;
+      x   = 2 * int'(l0_pair);
+      mid = comp_mid(comp, l0.depth10);
+
+      b   = l0.above ? get_comp(l0.upper[x+1], comp) : mid;
+      c   = l0.above ? get_comp(l0.upper[x], comp) : b;
+      a   = get_comp(l0_left, comp);
+      if (l0_first) begin
+        a = b;
+        c = b;
+      end
+      r0 = recon_pow2(
+        dpcm_predict(
+          l0.pred, a, b, c, comp, l0.depth10
+        ),
+        l0.level[comp][x],
+        l0.shift[comp],
+        comp,
+        l0.depth10
+      );
+
+      b = l0.above ? get_comp(l0.upper[x+2], comp) : mid;
+      c = l0.above ? get_comp(l0.upper[x+1], comp) : b;
+      r1 = recon_pow2(
+        dpcm_predict(
+          l0.pred, r0, b, c, comp, l0.depth10
+        ),
+        l0.level[comp][x+1],
+        l0.shift[comp],
+        comp,
+        l0.depth10
+      );
+
+      l0_out[0] = set_comp(l0_out[0], comp, l0.dpcm ? r0 : get_comp(l0.pix[x], comp));
+      l0_out[1] = set_comp(l0_out[1], comp, l0.dpcm ? r1 : get_comp(l0.pix[x+1], comp));
+    end
+  end
+
+  sch_line_t line0;
+  rc_info_t  info;
+
+  always_ff @(posedge clk) begin
+    if (advance && l0_valid) begin
+      l0_left            <= l0_out[1];
+      line0[2*l0_pair]   <= l0_out[0];
+      line0[2*l0_pair+1] <= l0_out[1];
+      l1.pair            <= l0_pair;
+      l1.dpcm            <= l0.dpcm;
+      l1.depth10         <= l0.depth10;
+      l1.left_edge       <= l0.left_edge;
+      l1.pred            <= l0.pred;
+      l1.shift           <= l0.shift;
+      l1.own             <= {l0.pix[BlockW+2*l0_pair+1], l0.pix[BlockW+2*l0_pair]};
+      l1.upper           <= l0_out;
+      for (int comp = 0; comp < 3; comp++) begin
+        l1.level[comp] <= {l0.level[comp][BlockW+2*l0_pair+1], l0.level[comp][BlockW+2*l0_pair]};
+      end
+      if (l0_pair == 2'd3) begin
+        info.tag        <= l0.tag;
+        info.mode       <= l0.mode;
+        info.qp         <= l0.block_qp;
+        info.bp_refused <= l0.bp_refused;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Line 1
+  // ===========================================================================
+
+  sch_ycc_t       l1_left;
+  sch_ycc_t       l1_up_left;
+  sch_ycc_t [1:0] l1_out;
+  logic           l1_first;
+
+  assign l1_first = l1.left_edge && l1.pair == '0;
+
+  always_comb begin
+    l1_out = '0;
+    for (int comp = 0; comp < 3; comp++) begin
+      sch_smp_t a, b, c, s0, s1;
+      b = get_comp(l1.upper[0], comp);
+      c = get_comp(l1_up_left, comp);
+      a = get_comp(l1_left, comp);
+      if (l1_first) begin
+        a = b;
+        c = b;
+      end
+      s0 = recon_pow2(
+        dpcm_predict(
+          l1.pred, a, b, c, comp, l1.depth10
+        ),
+        l1.level[comp][0],
+        l1.shift[comp],
+        comp,
+        l1.depth10
+      );
+
+      b = get_comp(l1.upper[1], comp);
+      c = get_comp(l1.upper[0], comp);
+      s1 = recon_pow2(
+        dpcm_predict(
+          l1.pred, s0, b, c, comp, l1.depth10
+        ),
+        l1.level[comp][1],
+        l1.shift[comp],
+        comp,
+        l1.depth10
+      );
+
+      l1_out[0] = set_comp(l1_out[0], comp, l1.dpcm ? s0 : get_comp(l1.own[0], comp));
+      l1_out[1] = set_comp(l1_out[1], comp, l1.dpcm ? s1 : get_comp(l1.own[1], comp));
+    end
+  end
+
+  sch_line_t line1;
+
+  always_ff @(posedge clk) begin
+    if (advance && l1_valid) begin
+      l1_left            <= l1_out[1];
+      l1_up_left         <= l1.upper[1];
+      line1[2*l1.pair]   <= l1_out[0];
+      line1[2*l1.pair+1] <= l1_out[1];
+    end
+  end
+
+  // ===========================================================================
+  // Finished block
+  // ===========================================================================
+
+  always_comb begin
+    done_info = info;
+    for (int x = 0; x < BlockW; x++) begin
+      done_pix[x]        = line0[x];
+      done_pix[BlockW+x] = line1[x];
+    end
+    done_pix[2*BlockW-2] = l1_out[0];
+    done_pix[2*BlockW-1] = l1_out[1];
+  end
+
+endmodule
