@@ -61,8 +61,11 @@ Parser          ``sch_dec_parse``,                  Decoder frame start, read wi
                 ``sch_dec_parse_group``,
                 ``sch_dec_parse_header``,
                 ``sch_dec_parse_pkg``
-Reconstruction  ``sch_dec_recon``                   Samples of midpoint and two-color blocks,
-                                                    midpoint grey for the others
+Reconstruction  ``sch_dec_recon``,                  Samples of every mode, DPCM wavefront,
+                ``sch_dec_recon_above``,            line pair above in RAM with a window in
+                ``sch_dec_recon_prep``,             registers
+                ``sch_dec_recon_wave``,
+                ``sch_dec_recon_pkg``
 Output          ``sch_dec_out``                     Block-to-raster ring, inverse colour
                                                     transform, AXI4-Stream output
 Shared          ``sch_pkg``, ``sch_fifo``,          Widths and arithmetic, flop FIFO, RAM
@@ -125,8 +128,9 @@ packing stage. The mux takes one step a clock, and the agent moves one beat
 a clock on each AXI data channel.
 
 The decoder mirrors this. The parser completes one step per clock and so one
-block per four clocks. Reconstruction registers one block per transfer, and
-the output sends one beat of four pixels per clock from its ring.
+block per four clocks. Reconstruction takes every block through four steps of
+its wavefront, one step per clock, and the output sends one beat of four
+pixels per clock from its ring.
 
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
@@ -180,21 +184,22 @@ most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
 number of 512-word rows, and from 512x64 macros otherwise. The instances are
 listed in the following table.
 
-==============  ==========  =============  ==============================
-Store           Unit        Words x width  Macros
-==============  ==========  =============  ==============================
-Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Slice contexts  decision    32 x 26        none, 832 bits in flops
-Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
-==============  ==========  =============  ==============================
+=================  ==============  =============  ==============================
+Store              Unit            Words x width  Macros
+=================  ==============  =============  ==============================
+Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Slice contexts     decision        32 x 26        none, 832 bits in flops
+Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Line pair above    reconstruction  480 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
+=================  ==============  =============  ==============================
 
-A word of the line ring and of the raster ring holds eight YCoCg pixels of
-32 bits, which is one line of a block. The line ring holds two lines of the
+A word of the line ring, of the line pair above and of the raster ring holds
+eight YCoCg pixels of 32 bits, which is one line of a block. The line ring holds two lines of the
 widest frame plus 32 words. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
-A line of the read buffer holds two beats. The design has 12 macros in every
+A line of the read buffer holds two beats. The design has 16 macros in every
 build.
 
 6 Frame Sequencing
@@ -361,11 +366,110 @@ The demux keeps the running context and the next segment's context in
 registers, and writes the running one back to the per-column store at the
 end of its segment.
 
-8.4 Reconstruction and output
------------------------------
+8.4 Reconstruction
+------------------
 
-Reconstruction rebuilds midpoint and two-color blocks and gives every other
-block the component midpoints. The output writes each block as two ring words
+Reconstruction rebuilds every mode bit for bit as the slice format
+specification defines it. A block passes the stages in the following table.
+Each stage holds one block, and a block moves on when the stage after it is
+empty.
+
+==================  ===================================  ==================================
+Stage               Holds                                Work
+==================  ===================================  ==================================
+Input               Parsed block with the bit depth,     Waits for the window to align
+                    rate and frame width of its frame
+Block stage         Levels, row above around the block,  Dequantization and inverse Haar,
+                    predictor errors, Haar outputs,      block-prediction reference and
+                    samples of midpoint, two-color and   residual, DPCM predictor errors
+                    block prediction                     on Y
+Wavefront line 0    Block record and its step            Inverse core transform, rounding
+                                                         and predictor choice on the load,
+                                                         then line 0 two columns a step
+Wavefront line 1    One column pair from line 0          Line 1 one step behind line 0
+Output              Finished block                       ``pix`` and ``rec``, two RAM
+                                                         writes
+==================  ===================================  ==================================
+
+Every block spends four steps in the wavefront, one step a clock, whatever
+its mode. In step ``p`` line 0 rebuilds columns ``2p`` and ``2p + 1``, and line 1
+rebuilds the same columns in the next step, so line 1 of a block finishes
+while line 0 of the next block starts. A DPCM block chains two samples per
+line and clock. A block of another mode carries its finished samples through
+the same steps, so the left-neighbour registers always hold the last column
+of the block before in coding order. That block is the left neighbour in the
+slice except at the slice's first block column, where ``a`` and ``c`` are
+replaced by ``b``. The wavefront stops only when line 1 finishes a block while
+the output register is still full.
+
+The rate-control QP on ``dblk.qp`` sets the shifts of every mode. The block QP
+on ``rec.qp`` is ``QP_MAX`` for midpoint, 0 for two-color and the rate-control
+QP otherwise. In the build without block prediction a block-prediction block
+is given the component midpoints, and ``bp_unsupported`` pulses with its
+``rec`` pulse.
+
+8.5 Line pair above
+-------------------
+
+The line store holds one block row of the frame, two lines of 240 block
+columns. Word ``2c + l`` holds line ``l`` of block column ``c``. A finished block
+writes its two lines in the two clocks after it enters the output register,
+and writes take the single port first.
+
+Block prediction with an offset of -16 to +15 reads block columns ``c - 2`` to
+``c + 2`` of the row above, and the two on the left have already been
+overwritten by the row being rebuilt. A window of these five block columns is
+therefore kept in registers. It shifts one block column a clock. In every block
+row but the frame's first the columns come from a queue of four block
+columns, while the frame's first row and the places past the frame's right
+edge shift in placeholders. Each block row shifts in its columns and then
+two placeholders. A block in column ``c`` leaves the input stage once column
+``c + 2`` has entered the window. After the last block of a row the window
+starts the next row, which takes three shifts before its first block aligns.
+
+A reader fills the queue from the RAM one column ahead of the other, using
+the clocks without writes. It reads block row ``r - 1`` for every block row
+``r >= 1`` of the frame and takes a column only after the block in it has been
+written in the current frame, by a count of written blocks and a frame
+toggle. The reader starts with the first block of a frame.
+
+The window supplies the neighbours of every mode. Block prediction clamps
+its reference column to the slice in window coordinates, and the first block
+row of a slice uses the midpoints. DPCM chooses its predictor from the errors
+on the line pair above, with predictor 1 in the first block row. The
+transform predicts each half from line ``P1`` of the window.
+
+8.6 Reconstruction rate
+-----------------------
+
+The measured rates and latency are listed in the following table. Each
+figure comes from the named unit test, which fails when the rate falls below
+one block per four clocks.
+
+===================================  ==========  ============  ==========================
+Content                              Blocks      Cycles        Test
+===================================  ==========  ============  ==========================
+DPCM in every block, 30 slices of    1,920       7,685         ``dec_recon_rate_dpcm``
+64 pixels per row, 10 bpp
+Every mode, the same geometry        2,880       11,526        ``dec_recon_rate_mixed``
+One slice of 64 pixels per row,      288         1,158         ``dec_recon_rate_lone``
+10 bpp
+===================================  ==========  ============  ==========================
+
+The first block of a frame is valid on ``pix`` 9 clocks after its take, of
+which three are the window's shifts. A block in block column ``c`` of row
+``r`` needs block column ``min(c + 2, C - 1)`` of row ``r - 1`` in the window,
+where ``C`` is the frame width in blocks, and that column is read only once
+its block is written. That block lies ``C - 2`` blocks earlier in coding
+order. At most four blocks lie between the input stage and the RAM write, so
+with ``C >= 8`` (a legal frame is at least 64 pixels wide) it is always
+written in time, also while the output is held. A narrower frame would stall
+in the input stage, waiting for the window.
+
+8.7 Output
+----------
+
+The output writes each block as two ring words
 and reads the ring in raster order, reads taking the port first. It holds the
 first block row of a frame until the whole row is in, so that its two lines
 leave at one beat per clock.

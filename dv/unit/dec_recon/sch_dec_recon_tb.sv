@@ -287,6 +287,7 @@ module sch_dec_recon_tb #(
 
   bit          stall_in = 1'b0;
   int unsigned first_take = 0;
+  int unsigned first_out = 0;
   int unsigned last_out = 0;
 
   // Inputs change at the falling edge, so ready is sampled settled and the
@@ -393,6 +394,7 @@ module sch_dec_recon_tb #(
 
   always @(posedge clk) begin
     if (rst_n && dpix.valid && dpix.ready) last_out <= cycle;
+    if (rst_n && dpix.valid && first_out == 0) first_out <= cycle;
   end
 
   // ===========================================================================
@@ -457,8 +459,9 @@ module sch_dec_recon_tb #(
     if (THROUGHPUT) begin
       int unsigned limit;
       limit = BlockClocks * FrameBlocks * FRAMES + Latency;
-      $display("INFO sch_dec_recon_tb: %0d blocks in %0d cycles, %0d allowed",
-               FrameBlocks * FRAMES, last_out - first_take + 1, limit);
+      $display(
+          "INFO sch_dec_recon_tb: %0d blocks in %0d cycles, %0d allowed, first block valid %0d clocks after its take",
+          FrameBlocks * FRAMES, last_out - first_take + 1, limit, first_out - first_take + 1);
       if (last_out - first_take + 1 > limit) fail("throughput below one block per four clocks");
     end
     $display("INFO sch_dec_recon_tb: modes xform %0d dpcm %0d bp %0d mid %0d two %0d, qp mask %h",
