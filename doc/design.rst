@@ -420,15 +420,17 @@ Block prediction with an offset of -16 to +15 reads block columns ``c - 2`` to
 ``c + 2`` of the row above, and the two on the left have already been
 overwritten by the row being rebuilt. A window of these five block columns is
 therefore kept in registers. It shifts one block column a clock. In every block
-row but the frame's first the columns come from a queue of four block
+row but the frame's first the columns come from a queue of three block
 columns, while the frame's first row and the places past the frame's right
 edge shift in placeholders. Each block row shifts in its columns and then
 two placeholders. A block in column ``c`` leaves the input stage once column
 ``c + 2`` has entered the window. After the last block of a row the window
 starts the next row, which takes three shifts before its first block aligns.
 
-A reader fills the queue from the RAM one column ahead of the other, using
-the clocks without writes. It reads block row ``r - 1`` for every block row
+A reader fills the queue from the RAM, one line a clock in the clocks without
+writes. Three columns are the fewest that let a row start without a stall,
+because the first block of a row needs three columns at once while the last
+two blocks of the row before free only two reads. It reads block row ``r - 1`` for every block row
 ``r >= 1`` of the frame and takes a column only after the block in it has been
 written in the current frame, by a count of written blocks and a frame
 toggle. The reader starts with the first block of a frame.

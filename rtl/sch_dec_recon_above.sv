@@ -6,7 +6,7 @@ module sch_dec_recon_above
   import sch_pkg::*;
   import sch_dec_recon_pkg::*;
 #(
-    parameter int QueueCols = 4
+    parameter int QueueCols = 3
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -187,8 +187,19 @@ module sch_dec_recon_above
       land_line <= rd_line;
       land_slot <= q_wp;
     end
-    if (land_valid) begin
-      queue[land_slot][land_line] <= sch_line_t'(ram_rdata);
+    for (int slot = 0; slot < QueueCols; slot++) begin
+      if (land_valid && land_slot == SlotW'(slot)) begin
+        queue[slot][land_line] <= sch_line_t'(ram_rdata);
+      end
+    end
+  end
+
+  sch_column_t head;
+
+  always_comb begin
+    head = queue[0];
+    for (int slot = 1; slot < QueueCols; slot++) begin
+      if (q_rp == SlotW'(slot)) head = queue[slot];
     end
   end
 
@@ -243,7 +254,7 @@ module sch_dec_recon_above
       for (int col = 0; col < WinCols - 1; col++) begin
         columns[col] <= columns[col+1];
       end
-      columns[WinCols-1] <= queue[q_rp];
+      columns[WinCols-1] <= head;
     end
   end
 

@@ -3,7 +3,7 @@
 // =============================================================================
 
 module sch_dec_recon_above_chk #(
-    parameter int QueueCols = 4,
+    parameter int QueueCols = 3,
     parameter int CountW    = 3,
     parameter int AddrW     = 9,
     parameter int Words     = 480
@@ -26,9 +26,13 @@ module sch_dec_recon_above_chk #(
     input logic              aligned
 );
 
-  a_queue_bounds :
+  a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      q_alloc <= CountW'(QueueCols) && q_count <= q_alloc)
+      rd_issue && !rd_line |-> int'(q_alloc) < QueueCols)
+  else $error("%m: column read into a full queue");
+
+  a_queue_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) q_count <= q_alloc)
   else $error("%m: queue count %0d of %0d allocated", q_count, q_alloc);
 
   a_pop_filled :
