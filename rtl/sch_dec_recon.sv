@@ -4,6 +4,7 @@
 
 module sch_dec_recon
   import sch_pkg::*;
+  import sch_pred_pkg::*;
   import sch_dec_recon_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
@@ -54,9 +55,18 @@ module sch_dec_recon
 
   always_ff @(posedge clk) begin
     if (take) begin
-      in_blk.tag         <= blk.tag;
-      in_blk.qp          <= blk.qp;
-      in_blk.code        <= blk.code;
+      in_blk.tag    <= blk.tag;
+      in_blk.qp     <= blk.qp;
+      in_blk.mode   <= blk.code.mode;
+      in_blk.two    <= blk.code.two;
+      in_blk.map    <= blk.code.map;
+      in_blk.offset <= blk.code.offset;
+      for (int comp = 0; comp < 3; comp++) begin
+        in_blk.shift[comp] <= shift_of(comp, blk.qp);
+        for (int i = 0; i < BlockPixels; i++) begin
+          in_blk.level[comp][i] <= unmap_signed(blk.code.comp[comp].val[i]);
+        end
+      end
       in_blk.fmt.depth10 <= depth10;
       in_blk.fmt.rate    <= 2'(rate_index(depth10, cfg.fmt.bpp));
       in_blk.fmt.cols    <= BlockColW'(cfg.fmt.frame_w >> 3);

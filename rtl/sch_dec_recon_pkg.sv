@@ -33,11 +33,18 @@ package sch_dec_recon_pkg;
     logic [BlockColW-1:0] cols;
   } rc_fmt_t;
 
+  // Levels are unmapped and shifts decoded on the take, ahead of the
+  // dequantization in the block stage.
   typedef struct packed {
-    sch_tag_t       tag;
-    logic [QpW-1:0] qp;
-    sch_code_t      code;
-    rc_fmt_t        fmt;
+    sch_tag_t                          tag;
+    logic [QpW-1:0]                    qp;
+    sch_mode_e                         mode;
+    logic                              two;
+    logic [15:0]                       map;
+    logic [4:0]                        offset;
+    logic [2:0][ShiftW-1:0]            shift;
+    sch_level_t [2:0][BlockPixels-1:0] level;
+    rc_fmt_t                           fmt;
   } rc_in_t;
 
   typedef struct packed {

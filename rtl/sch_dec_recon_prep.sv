@@ -50,20 +50,25 @@ module sch_dec_recon_prep
   sch_smp_t   [              2:0][            1:0]           half_pred;
   xf_ihaar_t  [              2:0][            1:0][1:0][3:0] haar;
   sch_blk_t                                                  pix;
+  sch_val_t   [              2:0][BlockPixels-1:0]           code;
   logic       [    BlockColW-1:0]                            right;
   logic       [              5:0]                            low;
   logic       [              5:0]                            high;
 
   assign depth10 = blk.fmt.depth10;
-  assign left_edge    = blk.tag.col == '0;
-  assign above   = blk.tag.row != '0;
-  assign right   = blk.tag.slice_blocks - blk.tag.col;
+  assign left_edge = blk.tag.col == '0;
+  assign above = blk.tag.row != '0;
+  assign right = blk.tag.slice_blocks - blk.tag.col;
 
+  assign shift = blk.shift;
+  assign level = blk.level;
+
+  // Midpoint codes and two-color colours travel as levels, so they are
+  // mapped back to their coded values.
   always_comb begin
     for (int comp = 0; comp < 3; comp++) begin
-      shift[comp] = shift_of(comp, blk.qp);
       for (int i = 0; i < BlockPixels; i++) begin
-        level[comp][i] = unmap_signed(blk.code.comp[comp].val[i]);
+        code[comp][i] = map_signed(level[comp][i]);
       end
     end
   end
@@ -85,7 +90,7 @@ module sch_dec_recon_prep
   always_comb begin
     pre            = '0;
     pre.tag        = blk.tag;
-    pre.mode       = blk.code.mode;
+    pre.mode       = blk.mode;
     pre.depth10    = depth10;
     pre.left_edge  = left_edge;
     pre.above      = above;
@@ -95,8 +100,8 @@ module sch_dec_recon_prep
     pre.half_pred  = half_pred;
     pre.haar       = haar;
     pre.pix        = pix;
-    pre.bp_refused = !SCH_HAS_BP && blk.code.mode == ModeBp;
-    case (blk.code.mode)
+    pre.bp_refused = !SCH_HAS_BP && blk.mode == ModeBp;
+    case (blk.mode)
       ModeMid: pre.block_qp = qp_max(depth10);
       ModeTwo: pre.block_qp = '0;
       default: pre.block_qp = blk.qp;
@@ -163,14 +168,14 @@ module sch_dec_recon_prep
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
       pix[i] = ycc_midpoint(depth10);
-      case (blk.code.mode)
+      case (blk.mode)
         ModeMid: begin
           for (int comp = 0; comp < 3; comp++) begin
             pix[i] = from_unsigned(
               pix[i],
               comp,
               midpoint_sample(
-                blk.code.comp[comp].val[i][CW-1:0], comp, int'(blk.fmt.rate), depth10
+                code[comp][i][CW-1:0], comp, int'(blk.fmt.rate), depth10
               ),
               depth10
             );
@@ -182,7 +187,7 @@ module sch_dec_recon_prep
               pix[i],
               comp,
               color_sample(
-                blk.code.comp[comp].val[(blk.code.two&&blk.code.map[i])?1 : 0][CW-1:0], comp
+                code[comp][(blk.two&&blk.map[i])?1 : 0][CW-1:0], comp
               ),
               depth10
             );
@@ -192,7 +197,7 @@ module sch_dec_recon_prep
           if (SCH_HAS_BP) begin
             logic [5:0] column;
             sch_ycc_t source;
-            column = 6'(blk.code.offset) + 6'(i % BlockW);
+            column = 6'(blk.offset) + 6'(i % BlockW);
             if (column < low) column = low;
             if (column > high) column = high;
             source = '0;
