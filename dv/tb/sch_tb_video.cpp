@@ -146,6 +146,28 @@ Image make_image(const std::string& spec, int width, int height, int depth, uint
         image.at(x, y) = pixel;
       }
     }
+  } else if (spec.rfind("lastedge:", 0) == 0) {
+    // Noise of a tenth of full scale around mid-grey costs the predictive
+    // modes more than the block budget at low QP, so the slice runs short
+    // before its last block, which holds a black and white edge.
+    int slice_w = 0;
+    int slice_h = 0;
+    if (std::sscanf(spec.c_str(), "lastedge:%d:%d", &slice_w, &slice_h) != 2 || slice_w < 8 ||
+        slice_h < 2) {
+      fail("image %s names no slice size", spec.c_str());
+      return image;
+    }
+    const int middle = 1 << (depth - 1);
+    const int swing = top / 10;
+    auto sample = [&]() { return middle - swing + rng.below(2 * swing + 1); };
+    for (uint32_t& pixel : image.pixels) pixel = pack_rgb(sample(), sample(), sample());
+    for (int y0 = 0; y0 + slice_h <= height; y0 += slice_h)
+      for (int x0 = 0; x0 < width; x0 += slice_w) {
+        const int last_x = std::min(x0 + slice_w, width) - 8;
+        for (int y = y0 + slice_h - 2; y < y0 + slice_h; ++y)
+          for (int column = 0; column < 8; ++column)
+            image.at(last_x + column, y) = column < 4 ? 0 : pack_rgb(top, top, top);
+      }
   } else {
     fail("unknown image %s", spec.c_str());
   }
@@ -389,9 +411,11 @@ struct Panel {
   int width_beats = 0;
   int lines = 0;
   uint64_t first_cycle = 0;
+  uint64_t frame_starved = 0;
   bool warned = false;
   uint64_t frames = 0;
   uint64_t beats = 0;
+  std::vector<PanelFrame> log;
 
   // Clocks inside a frame with ready high and no beat, and the longest run
   uint64_t starved = 0;
@@ -436,6 +460,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     p.width_beats = 0;
     p.lines = 0;
     p.first_cycle = cycle();
+    p.frame_starved = 0;
     p.warned = false;
   } else if (!p.in_frame) {
     if (!p.warned) fail("panel: beat without SOF outside a frame");
@@ -467,6 +492,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     frame.height = p.lines;
     frame.pixels = p.pixels;
     check_output_frame(frame, p.first_cycle, cycle());
+    p.log.push_back({p.first_cycle, cycle(), p.frame_starved});
     ++p.frames;
     p.in_frame = false;
     p.blank = p.frame_blank;
@@ -477,6 +503,8 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
 }
 
 }  // namespace
+
+const std::vector<PanelFrame>& panel_log() { return panel().log; }
 
 void reset_panel() {
   Panel& p = panel();
@@ -493,6 +521,7 @@ extern "C" void tb_panel_tick(svBit reset, svBit valid, const svBitVecVal* data,
   Panel& p = panel();
   if (!reset && !valid && p.ready && p.in_frame) {
     ++p.starved;
+    ++p.frame_starved;
     if (p.run++ == 0) ++p.starves;
     if (p.run > p.longest) {
       p.longest = p.run;

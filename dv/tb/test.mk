@@ -11,27 +11,33 @@ TB_IMAGE_TOOL := dv/tests/cases/make_images.py
 # Set to 1 for the long runs as well
 TB_LONG ?= 0
 
+# Encoder modes the scoreboards expect, as a mask of the model's modes
+# (1 transform, 2 DPCM, 4 block prediction, 8 midpoint, 16 flat/two-color).
+# The encoder offers midpoint and flat/two-color so far. Set 31 once it
+# offers every mode, and every scenario without a mask of its own follows.
+TB_MODES ?= 24
+
 # =============================================================================
 # Test definitions
 # =============================================================================
 
-# $(call tb_sim,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+# $(call tb_sim,SCENARIO,BUILD,SEED,RANDOM_START_MODULE,MODES)
 tb_sim = $(call sim_cmd,$(TB_LIST),tb,$(3), \
-  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\",$(4))
+  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\" MODES=$(or $(5),$(TB_MODES)),$(4))
 
 # Every scenario runs twice: from unknown values, and with sch_top started
 # from a random two-state value drawn from a second seed.
-# $(call tb_test,NAME,SCENARIO,BUILD,SEED)
+# $(call tb_test,NAME,SCENARIO,BUILD,SEED[,MODES])
 define tb_test
 TB_TESTS += tb_$(1) tb_$(1)_rs
-TEST_tb_$(1)    = $$(call tb_sim,$(2),$(3),$(4))
-TEST_tb_$(1)_rs = $$(call tb_sim,$(2),$(3),$(4)0,sch_top)
+TEST_tb_$(1)    = $$(call tb_sim,$(2),$(3),$(4),,$(5))
+TEST_tb_$(1)_rs = $$(call tb_sim,$(2),$(3),$(4)0,sch_top,$(5))
 endef
 
-# $(call tb_test_once,NAME,SCENARIO,BUILD,SEED,RANDOM_START_MODULE)
+# $(call tb_test_once,NAME,SCENARIO,BUILD,SEED,RANDOM_START_MODULE[,MODES])
 define tb_test_once
 TB_TESTS += tb_$(1)
-TEST_tb_$(1) = $$(call tb_sim,$(2),$(3),$(4),$(5))
+TEST_tb_$(1) = $$(call tb_sim,$(2),$(3),$(4),$(5),$(6))
 endef
 
 TB_TESTS :=
@@ -48,12 +54,15 @@ $(eval $(call tb_test,min_slice,min_slice,default,108))
 $(eval $(call tb_test,flat_two,flat_two,default,109))
 $(eval $(call tb_test,noise,noise,default,110))
 $(eval $(call tb_test,extremes,extremes,default,111))
+$(eval $(call tb_test,last_edge,last_edge,default,135))
 $(eval $(call tb_test,framing,framing,default,112))
 $(eval $(call tb_test,enable,enable,default,119))
 $(eval $(call tb_test,framing_random,framing_random,default,127))
 $(eval $(call tb_test,axi_errors,axi_errors,default,113))
 $(eval $(call tb_test,gaps,gaps,default,114))
 $(eval $(call tb_test,reset,reset,default,115))
+$(eval $(call tb_test,dec_reset,dec_reset,default,136))
+$(eval $(call tb_test,dec_reset_left,dec_reset_left,default,137))
 $(eval $(call tb_test,partial,partial,default,116))
 $(eval $(call tb_test,partial_random,partial_random,default,128))
 $(eval $(call tb_test,reset_random,reset_random,default,129))
@@ -61,6 +70,8 @@ $(eval $(call tb_test,format_change,format_change,default,117))
 $(eval $(call tb_test,concurrent,concurrent,default,120))
 $(eval $(call tb_test,dec_wait,dec_wait,default,133))
 $(eval $(call tb_test,decode_full,decode_full,default,118))
+$(eval $(call tb_test,corrupt,corrupt,default,138))
+$(eval $(call tb_test,corrupt_any,corrupt_any,default,139))
 $(eval $(call tb_test,random_1,random,default,121))
 $(eval $(call tb_test,random_2,random,default,122))
 $(eval $(call tb_test,random_3,random,default,123))
@@ -69,11 +80,26 @@ $(eval $(call tb_test,no10,no10,no10,132))
 $(eval $(call tb_test,nobp_regs,regs,nobp,141))
 $(eval $(call tb_test,nobp_rate8,rate8,nobp,142))
 $(eval $(call tb_test,nobp_bp_unsupported,bp_unsupported,nobp,143))
+
+# Corner cases of the requirements in the builds without 10-bit samples and
+# without block prediction
+$(eval $(call tb_test,no10_noise,noise,no10,181))
+$(eval $(call tb_test,no10_last_edge,last_edge,no10,182))
+$(eval $(call tb_test,no10_last_slice,last_slice,no10,183))
+$(eval $(call tb_test,no10_extremes,extremes,no10,184))
+$(eval $(call tb_test,no10_partial,partial,no10,185))
+$(eval $(call tb_test,nobp_noise,noise,nobp,191))
+$(eval $(call tb_test,nobp_last_edge,last_edge,nobp,192))
+$(eval $(call tb_test,nobp_last_slice,last_slice,nobp,193))
+$(eval $(call tb_test,nobp_extremes,extremes,nobp,194))
+$(eval $(call tb_test,nobp_partial,partial,nobp,195))
 $(eval $(call tb_test,throughput_480,throughput_480,default,151))
 $(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
+$(eval $(call tb_test,throughput_1912,throughput_1912,default,154))
+$(eval $(call tb_test,throughput_72,throughput_72,default,155))
 
 # Expected to fail until the encoder offers every mode, so it runs once
-$(eval $(call tb_test_once,full_mask,full_mask,default,161,sch_top))
+$(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
 
 ifeq ($(TB_LONG),1)
 $(eval $(call tb_test_once,throughput_64_rs,throughput_64,default,1520,sch_top))
@@ -86,7 +112,7 @@ endif
 # Verilator builds and runs one scenario, ahead of coverage.
 TB_TESTS += tb_rate8_verilator
 TEST_tb_rate8_verilator = $(call verilator_cmd,$(TB_LIST),tb,171, \
-  $(PARAMETERS_default) TEST=\"rate8\" IMAGES=\"$(TB_IMAGES)\",tb_rate8)
+  $(PARAMETERS_default) TEST=\"rate8\" IMAGES=\"$(TB_IMAGES)\" MODES=$(TB_MODES),tb_rate8)
 
 # The tests join the set once the design list holds the top, and until then
 # make test says so.
