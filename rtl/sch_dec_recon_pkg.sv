@@ -72,7 +72,6 @@ package sch_dec_recon_pkg;
     logic                              dpcm;
     logic                              depth10;
     logic                              left_edge;
-    logic                              above;
     logic [2:0]                        pred;
     logic [2:0][ShiftW-1:0]            shift;
     sch_level_t [2:0][BlockPixels-1:0] level;

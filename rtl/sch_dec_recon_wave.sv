@@ -55,12 +55,13 @@ module sch_dec_recon_wave
     next_blk.dpcm       = pre.mode == ModeDpcm;
     next_blk.depth10    = pre.depth10;
     next_blk.left_edge  = pre.left_edge;
-    next_blk.above      = pre.above;
     next_blk.pred       = pre.above ? pick_predictor(pre.error) : 3'd1;
     next_blk.shift      = pre.shift;
     next_blk.level      = pre.level;
-    next_blk.upper      = pre.upper;
-    next_blk.pix        = pre.mode == ModeXform ? xform_pix : pre.pix;
+    for (int x = 0; x <= BlockW; x++) begin
+      next_blk.upper[x] = pre.above ? pre.upper[x] : ycc_midpoint(pre.depth10);
+    end
+    next_blk.pix = pre.mode == ModeXform ? xform_pix : pre.pix;
   end
 
   // ===========================================================================
@@ -114,14 +115,12 @@ module sch_dec_recon_wave
   always_comb begin
     l0_out = '0;
     for (int comp = 0; comp < 3; comp++) begin
-      sch_smp_t mid, a, b, c, r0, r1;
+      sch_smp_t a, b, c, r0, r1;
       int unsigned x;
-      x   = 2 * int'(l0_pair);
-      mid = comp_mid(comp, l0.depth10);
-
-      b   = l0.above ? get_comp(l0.upper[x+1], comp) : mid;
-      c   = l0.above ? get_comp(l0.upper[x], comp) : b;
-      a   = get_comp(l0_left, comp);
+      x = 2 * int'(l0_pair);
+      b = get_comp(l0.upper[x+1], comp);
+      c = get_comp(l0.upper[x], comp);
+      a = get_comp(l0_left, comp);
       if (l0_first) begin
         a = b;
         c = b;
@@ -136,8 +135,8 @@ module sch_dec_recon_wave
         l0.depth10
       );
 
-      b = l0.above ? get_comp(l0.upper[x+2], comp) : mid;
-      c = l0.above ? get_comp(l0.upper[x+1], comp) : b;
+      b = get_comp(l0.upper[x+2], comp);
+      c = get_comp(l0.upper[x+1], comp);
       r1 = recon_pow2(
         dpcm_predict(
           l0.pred, r0, b, c, comp, l0.depth10
