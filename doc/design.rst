@@ -456,6 +456,8 @@ DPCM in every block, 30 slices of    1,920       7,685         ``dec_recon_rate_
 Every mode, the same geometry        2,880       11,526        ``dec_recon_rate_mixed``
 One slice of 64 pixels per row,      288         1,158         ``dec_recon_rate_lone``
 10 bpp
+Slices of 64 and 8 pixels per row,   324         1,302         ``dec_recon_rate_pair``
+10 bpp
 ===================================  ==========  ============  ==========================
 
 The first block of a frame is valid on ``pix`` 9 clocks after its take, of

@@ -12,6 +12,7 @@ DEC_RECON_SPR17  := FRAME_W=1088 FRAME_H=8 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1
 DEC_RECON_SINGLE := FRAME_W=256 FRAME_H=16 SLICE_W=256 SLICE_H=4 BPP=8 QP_INIT=2
 DEC_RECON_TALL   := FRAME_W=136 FRAME_H=24 SLICE_W=128 SLICE_H=12 BPP=8 QP_INIT=3
 DEC_RECON_LONE   := FRAME_W=64 FRAME_H=24 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 QP_INIT=2
+DEC_RECON_PAIR   := FRAME_W=72 FRAME_H=24 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 QP_INIT=2
 DEC_RECON_QP8    := FRAME_W=136 FRAME_H=12 SLICE_W=72 SLICE_H=6 BPP=8 QP_SWEEP=1 FRAMES=16
 DEC_RECON_QP10   := FRAME_W=200 FRAME_H=8 SLICE_W=96 SLICE_H=4 BPP=10 DEPTH10=1 QP_SWEEP=1 FRAMES=20
 
@@ -19,7 +20,7 @@ UNIT_TESTS += dec_recon_small dec_recon_narrow dec_recon_wide dec_recon_wide8 de
   dec_recon_single dec_recon_tall dec_recon_lone dec_recon_qp8 dec_recon_qp10 \
   dec_recon_extremes dec_recon_flat dec_recon_noise dec_recon_corrupt dec_recon_corrupt_wide \
   dec_recon_nobp dec_recon_no10 dec_recon_reset dec_recon_random_start dec_recon_rate_dpcm \
-  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_verilator
+  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator
 
 TEST_dec_recon_small        = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,201,$(DEC_RECON_SMALL) FRAMES=6 REQUIRE_MODES=31)
 TEST_dec_recon_narrow       = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,202,$(DEC_RECON_NARROW) FRAMES=6)
@@ -43,4 +44,5 @@ TEST_dec_recon_random_start = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_
 TEST_dec_recon_rate_dpcm    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,220,$(DEC_RECON_WIDE) THROUGHPUT=1 MASK=2 CONTENT=1 REQUIRE_DPCM=1 FRAMES=2)
 TEST_dec_recon_rate_mixed   = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,221,$(DEC_RECON_WIDE) THROUGHPUT=1 FRAMES=3)
 TEST_dec_recon_rate_lone    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,222,$(DEC_RECON_LONE) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
+TEST_dec_recon_rate_pair    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,224,$(DEC_RECON_PAIR) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
 TEST_dec_recon_verilator    = $(call verilator_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,223,$(DEC_RECON_NARROW) MID_RESET=1,dec_recon)
