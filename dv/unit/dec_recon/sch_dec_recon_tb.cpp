@@ -26,6 +26,7 @@ struct RcBlock {
   int qp_rc = 0;
   int block_qp = 0;
   int wide = 0;    // a level does not fit the parsed value width
+  int param = 0;   // DPCM predictor or block-prediction offset
   int level[3][16] = {};
   uint32_t recon[16] = {};
 };
@@ -241,6 +242,7 @@ extern "C" int rc_frame(int frame_w, int frame_h, int slice_w, int slice_h, int 
     block.two = entry.two_color;
     block.map = int(entry.map);
     block.offset = entry.mode == SCH_MODE_BP ? entry.param + 16 : 0;
+    block.param = entry.param;
     block.qp_rc = entry.qp_rc;
     block.block_qp = entry.block_qp < 0 ? 0 : entry.block_qp;
     for (int c = 0; c < 3; ++c)
@@ -256,7 +258,8 @@ extern "C" int rc_frame(int frame_w, int frame_h, int slice_w, int slice_h, int 
 }
 
 // Fields: 0 slice, 1 n, 2 mode, 3 two-color flag, 4 map, 5 offset index,
-// 6 rate-control QP, 7 block QP, 8 level wider than the parsed value
+// 6 rate-control QP, 7 block QP, 8 level wider than the parsed value, 9 DPCM
+// predictor or block-prediction offset
 extern "C" int rc_field(int index, int field) {
   const RcBlock& block = blocks.at(size_t(index));
   switch (field) {
@@ -268,7 +271,8 @@ extern "C" int rc_field(int index, int field) {
     case 5: return block.offset;
     case 6: return block.qp_rc;
     case 7: return block.block_qp;
-    default: return block.wide;
+    case 8: return block.wide;
+    default: return block.param;
   }
 }
 

@@ -85,6 +85,7 @@ module sch_dec_recon_tb #(
   localparam int FieldQp = 6;
   localparam int FieldBlockQp = 7;
   localparam int FieldWide = 8;
+  localparam int FieldParam = 9;
 
   logic clk;
   logic rst_n;
@@ -214,6 +215,8 @@ module sch_dec_recon_tb #(
   endfunction
 
   int unsigned mode_count[NumModes];
+  int unsigned edge_dpcm = 0;
+  int unsigned edge_dpcm_corner = 0;
   int unsigned wide_blocks = 0;
   int unsigned overrun_frames = 0;
   int unsigned bp_frames = 0;
@@ -275,6 +278,12 @@ module sch_dec_recon_tb #(
       end
       for (int i = 0; i < BlockPixels; i++) block.pix[i] = sch_ycc_t'(rc_recon(index, i));
       mode_count[block.code.mode]++;
+      if (block.code.mode == ModeDpcm && block.tag.col == '0 && block.tag.row != '0) begin
+        int predictor;
+        predictor = rc_field(index, FieldParam);
+        edge_dpcm++;
+        if (predictor >= 3 && predictor <= 6) edge_dpcm_corner++;
+      end
       if (block.wide) wide_blocks++;
       qp_seen |= 1 << block.qp;
       frame_blocks.push_back(block);
@@ -467,6 +476,9 @@ module sch_dec_recon_tb #(
     $display("INFO sch_dec_recon_tb: modes xform %0d dpcm %0d bp %0d mid %0d two %0d, qp mask %h",
              mode_count[ModeXform], mode_count[ModeDpcm], mode_count[ModeBp], mode_count[ModeMid],
              mode_count[ModeTwo], qp_seen);
+    $display(
+        "INFO sch_dec_recon_tb: %0d DPCM blocks at a slice's left edge below its first row, %0d of them with a predictor that reads c",
+        edge_dpcm, edge_dpcm_corner);
     $display("INFO sch_dec_recon_tb: %0d overrun frames, %0d unchecked wide blocks",
              overrun_frames, wide_blocks);
     if (errors == 0) begin
