@@ -408,6 +408,11 @@ QP otherwise. In the build without block prediction a block-prediction block
 is given the component midpoints, and ``bp_unsupported`` pulses with its
 ``rec`` pulse.
 
+Levels arrive as 14-bit mapped values (``sch_val_t``). At 10 bits a corrupted
+group can parse with ``k = 13`` to a value of up to 16 bits, which that width
+does not carry. Such a block is rebuilt from the 14 bits it receives, in
+range but not as the slice format specification gives it.
+
 8.5 Line pair above
 -------------------
 

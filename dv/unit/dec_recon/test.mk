@@ -19,7 +19,8 @@ DEC_RECON_QP10   := FRAME_W=200 FRAME_H=8 SLICE_W=96 SLICE_H=4 BPP=10 DEPTH10=1 
 UNIT_TESTS += dec_recon_small dec_recon_narrow dec_recon_wide dec_recon_wide8 dec_recon_spr17 \
   dec_recon_single dec_recon_tall dec_recon_lone dec_recon_qp8 dec_recon_qp10 \
   dec_recon_extremes dec_recon_flat dec_recon_noise dec_recon_corrupt dec_recon_corrupt_wide \
-  dec_recon_nobp dec_recon_no10 dec_recon_reset dec_recon_random_start dec_recon_rate_dpcm \
+  dec_recon_nobp dec_recon_no10 dec_recon_reset dec_recon_random_start dec_recon_random_above \
+  dec_recon_random_wave dec_recon_rate_dpcm \
   dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator
 
 TEST_dec_recon_small        = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,201,$(DEC_RECON_SMALL) FRAMES=6 REQUIRE_MODES=31)
@@ -41,6 +42,8 @@ TEST_dec_recon_nobp         = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_
 TEST_dec_recon_no10         = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,217,$(DEC_RECON_TALL) SCH_HAS_10BIT=0)
 TEST_dec_recon_reset        = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,218,$(DEC_RECON_SMALL) MID_RESET=1 FRAMES=3)
 TEST_dec_recon_random_start = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,219,$(DEC_RECON_NARROW),sch_dec_recon)
+TEST_dec_recon_random_above = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,225,$(DEC_RECON_SMALL) MID_RESET=1,sch_dec_recon_above)
+TEST_dec_recon_random_wave  = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,226,$(DEC_RECON_SMALL) MID_RESET=1,sch_dec_recon_wave)
 TEST_dec_recon_rate_dpcm    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,220,$(DEC_RECON_WIDE) THROUGHPUT=1 MASK=2 CONTENT=1 REQUIRE_DPCM=1 FRAMES=2)
 TEST_dec_recon_rate_mixed   = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,221,$(DEC_RECON_WIDE) THROUGHPUT=1 FRAMES=3)
 TEST_dec_recon_rate_lone    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,222,$(DEC_RECON_LONE) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
