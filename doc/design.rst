@@ -433,12 +433,13 @@ two placeholders. A block in column ``c`` leaves the input stage once column
 starts the next row, which takes three shifts before its first block aligns.
 
 A reader fills the queue from the RAM, one line a clock in the clocks without
-writes. Three columns are the fewest that let a row start without a stall,
-because the first block of a row needs three columns at once while the last
-two blocks of the row before free only two reads. It reads block row ``r - 1`` for every block row
-``r >= 1`` of the frame and takes a column only after the block in it has been
-written in the current frame, by a count of written blocks and a frame
-toggle. The reader starts with the first block of a frame.
+writes. It reads block row ``r - 1`` for every block row ``r >= 1`` of the
+frame and takes a column only after the block in it has been written in the
+current frame, which it tells by a count of written blocks and a frame
+toggle. The reader starts with the first block of a frame. Three columns are
+the fewest that let a row start without a stall, because the first block of a
+row needs three columns at once while the last two blocks of the row before
+free only two reads.
 
 The window supplies the neighbours of every mode. Block prediction clamps
 its reference column to the slice in window coordinates, and the first block
@@ -465,8 +466,8 @@ Slices of 64 and 8 pixels per row,   324         1,302         ``dec_recon_rate_
 10 bpp
 ===================================  ==========  ============  ==========================
 
-The first block of a frame is valid on ``pix`` 9 clocks after its take, of
-which three are the window's shifts. A block in block column ``c`` of row
+In all four tests the first block of a frame is valid on ``pix`` 9 clocks
+after its take, of which three are the window's shifts. A block in block column ``c`` of row
 ``r`` needs block column ``min(c + 2, C - 1)`` of row ``r - 1`` in the window,
 where ``C`` is the frame width in blocks, and that column is read only once
 its block is written. That block lies ``C - 2`` blocks earlier in coding
