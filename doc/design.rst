@@ -451,7 +451,7 @@ group can parse with ``k = 13`` to a value of up to 16 bits, which that width
 does not carry. Such a block is rebuilt from the 14 bits it receives, in
 range but not as the slice format specification gives it.
 
-8.5 Line pair above
+8.6 Line pair above
 -------------------
 
 The line store holds one block row of the frame, two lines of 240 block
@@ -485,7 +485,7 @@ row of a slice uses the midpoints. DPCM chooses its predictor from the errors
 on the line pair above, with predictor 1 in the first block row. The
 transform predicts each half from line ``P1`` of the window.
 
-8.6 Reconstruction rate
+8.7 Reconstruction rate
 -----------------------
 
 The measured rates and latency are listed in the following table. Each
@@ -514,7 +514,7 @@ with ``C >= 8`` (a legal frame is at least 64 pixels wide) it is always
 written in time, also while the output is held. A narrower frame would stall
 in the input stage, waiting for the window.
 
-8.7 Output
+8.8 Output
 ----------
 
 The output writes each block as two ring words

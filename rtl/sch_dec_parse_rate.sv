@@ -89,7 +89,7 @@ module sch_dec_parse_rate
 
   sch_ram_sp #(
       .WIDTH(KWordW),
-      .DEPTH(MaxBlockCols)
+      .DEPTH(1 << BlockColW)
   ) u_kctx (
       .clk  (clk),
       .en   (k_read || k_write),

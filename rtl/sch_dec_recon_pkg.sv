@@ -14,7 +14,9 @@ package sch_dec_recon_pkg;
   localparam int WinCols = 5;
   localparam int WinPixels = WinCols * BlockW;
   localparam int WinX0 = 2 * BlockW;
-  localparam int AboveWords = 2 * MaxBlockCols;
+  // Rounded up to a power of two, so that no address is out of range, also
+  // from a random start state
+  localparam int AboveWords = 2 * (1 << BlockColW);
   localparam int AboveAddrW = $clog2(AboveWords);
   localparam int LineW = BlockW * YccW;
   localparam int WinIdxW = BlockColW + 1;

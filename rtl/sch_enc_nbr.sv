@@ -208,7 +208,7 @@ module sch_enc_nbr
 
   sch_ram_sp #(
       .WIDTH($bits(sch_kctx_t)),
-      .DEPTH(MaxBlockCols)
+      .DEPTH(1 << BlockColW)
   ) u_k_store (
       .clk  (clk),
       .en   ((read_go && reads_done == '0) || write_go),
