@@ -483,7 +483,8 @@ applied in this order.
    where ``U`` is the sum of the costs of blocks ``0`` to ``n - 1`` of the
    slice.
 3. A transform, DPCM or block-prediction candidate is allowed only when
-   ``R <= 32 bpp``, twice the block budget (192, 256 and 320 bits).
+   its cost ``R`` is at most the cost cap of the block's ``QPrc`` (see
+   below).
 4. The allowed candidate with the lowest ``J`` is chosen, ties going to the
    order two-color, transform, DPCM, block prediction, midpoint.
 
@@ -491,15 +492,40 @@ Rules 1 to 3 only remove candidates, so they can be evaluated in parallel
 and in any order. Midpoint, or flat and two-color for a qualifying block, is
 always allowed, so the budget is never exceeded.
 
-Rule 3 is the cost cap. The budget rule alone lets the early blocks of a
-slice spend far more than their share, and on full-scale noise DPCM and
-transform then cost several times the block budget. The cap keeps such a
-block in midpoint. With the reset register tables the reference model codes
-every block of a full-scale noise frame as midpoint at all three rates
-(``model-test``). Under a QP table that holds QP near ``QP_MAX`` the cap
-alone does not ensure this, because transform then costs less than the cap
-on noise. The rule binds the encoder only, and a decoder parses a block of
-any cost.
+Rule 3 is the cost cap. It depends only on the configuration and on
+``QPrc``. The cap is the cost of the block's raw samples, ``16 (3N + 2)``
+bits, while ``QPrc <= N - 2``, and three times the block budget, ``48 bpp``
+bits, above. The values are listed in the following table.
+
+======  ====  ================  ===========  ================  ===========
+Depth   bpp   QPrc up to N - 2  Cap (bits)   QPrc above N - 2  Cap (bits)
+======  ====  ================  ===========  ================  ===========
+8       6     0 to 6            416          7 to 15           288
+8       8     0 to 6            416          7 to 15           384
+10      10    0 to 8            512          9 to 19           480
+======  ====  ================  ===========  ================  ===========
+
+The budget rule alone lets the early blocks of a slice spend far more than
+their share, and on full-scale noise transform and DPCM then cost several
+times the block budget and still win on ``J``. The cap keeps such a block in
+midpoint. Because midpoint costs less than the block budget at every rate, a
+frame of noise coded in midpoint lowers the fullness from ``T``, so it only
+meets ``QP_INIT`` and ``QPT(F)`` for ``F < T``. A frame of noise is therefore
+coded in midpoint throughout when the cap stays below the cost of noise at
+those QP values. With the reset register tables these are 0 to 7, and the
+reference model codes every block of a full-scale noise frame as midpoint at
+all three rates (``model-test``). A table that reaches QP 8 at 8 bpp, QP 9
+at 6 bpp or QP 11 at 10 bpp from ``F < T`` loses this property, because
+transform then codes noise in fewer bits than the cap. The cap is higher at
+low QP because sharp edges in mostly flat images are coded there, where the
+buffer is nearly empty and such a block can cost more than three block
+budgets in every mode but midpoint.
+
+Midpoint, flat and two-color blocks leave ``k`` unchanged (section 4.3). A
+midpoint block that raised ``k`` was measured and rejected, as it lowered
+image quality and let noise blocks fall below the cap.
+
+The rule binds the encoder only, and a decoder parses a block of any cost.
 
 6.3 Rate control
 ----------------

@@ -214,6 +214,11 @@ struct RefBlock {
   uint32_t map = 0;
 };
 
+// Cost cap of decision rule 3 for transform, DPCM and block prediction
+int cap_bits(int depth, int bpp, int qp) {
+  return qp <= depth - 2 ? 16 * (3 * depth + 2) : 48 * bpp;
+}
+
 int floor_div(int64_t a, int64_t b) {
   int64_t q = a / b;
   if ((a % b != 0) && ((a < 0) != (b < 0))) --q;
@@ -654,7 +659,7 @@ class RefDecoder {
       if (!cand[m].offered) continue;
       if (qualifies && cand[m].dist != 0) continue;
       if (int64_t(used) + cand[m].bits + int64_t(rf) * (nb - b - 1) + tail_ > budget_) continue;
-      if (m >= 1 && m <= 3 && cand[m].bits > 32 * cfg_.bpp) continue;
+      if (m >= 1 && m <= 3 && cand[m].bits > cap_bits(n_, cfg_.bpp, qp)) continue;
       const int64_t cost = 16 * cand[m].dist + int64_t(cfg_.lambda[qp]) * cand[m].bits;
       if (chosen < 0 || cost < best_cost) {
         chosen = m;
@@ -1031,7 +1036,8 @@ Run check_frame(const SchConfig& cfg, const Frame& frame, const std::string& lab
       check.expect(used + block.bits + long(rf) * (nb - block.n - 1) + tail <=
                        long(cfg.slice_w) * cfg.slice_h * cfg.bpp,
                    text("slice %d block %d breaks the budget rule", slice, block.n));
-      check.expect(block.mode > SCH_MODE_BP || block.bits <= 32 * cfg.bpp,
+      check.expect(block.mode > SCH_MODE_BP ||
+                       block.bits <= cap_bits(cfg.depth, cfg.bpp, block.qp_rc),
                    text("slice %d block %d: mode %d costs %d bits, above the cap", slice,
                         block.n, block.mode, block.bits));
       used += block.bits;
@@ -1226,6 +1232,13 @@ void test_tables() {
     int nb = 1;
     while (nb * (16 * cfg.bpp - rf[i]) < tail[i]) ++nb;
     check.expect(nb == nb_min[i], text("smallest NB %d", nb));
+
+    // Cost cap per QP, from the format table
+    const int cap_low[3] = {416, 416, 512};
+    const int cap_high[3] = {288, 384, 480};
+    for (int qp = 0; qp <= 2 * cfg.depth - 1; ++qp)
+      check.expect(sch_cost_cap(cfg, qp) == (qp <= cfg.depth - 2 ? cap_low[i] : cap_high[i]),
+                   text("cost cap %d at QP %d, %d bpp", sch_cost_cap(cfg, qp), qp, cfg.bpp));
   }
 
   struct Row {
@@ -2404,7 +2417,7 @@ void check_trace(const SchConfig& cfg, const Frame& frame, const std::string& la
       // Rules 1 to 3
       bool allow = !qualifies || cand.dist == 0;
       allow &= used + cand.bits + long(rf) * (t.nb - t.n - 1) + tail <= budget;
-      if (m <= SCH_MODE_BP) allow &= cand.bits <= 32 * cfg.bpp;
+      if (m <= SCH_MODE_BP) allow &= cand.bits <= cap_bits(cfg.depth, cfg.bpp, t.qp_rc);
       check.expect(cand.allowed == int(allow), what + text(": allowed %d, rules give %d",
                                                            cand.allowed, int(allow)));
     }

@@ -44,7 +44,8 @@ struct Format {
   int ns;
   int slice_bytes;
   int block_budget;
-  int cost_cap;
+  int cap_low_qp;     // cost cap at QPrc <= N - 2
+  int cap_high_qp;    // cost cap above
 };
 
 bool rate_valid(int depth, int bpp) {
@@ -92,8 +93,13 @@ Format make_format(const SchConfig& cfg) {
   f.ns = f.budget / 48;
   f.slice_bytes = 16 * ((f.budget + 127) / 128);
   f.block_budget = 16 * cfg.bpp;
-  f.cost_cap = 2 * f.block_budget;
+  f.cap_low_qp = 16 * (3 * n + 2);
+  f.cap_high_qp = 3 * f.block_budget;
   return f;
+}
+
+int cost_cap(const Format& fmt, int qp) {
+  return qp <= fmt.depth - 2 ? fmt.cap_low_qp : fmt.cap_high_qp;
 }
 
 int clamp_int(int v, int low, int high) {
@@ -959,7 +965,8 @@ void encode_slice(const Format& fmt, const SchConfig& cfg, int width,
       block.dist = distortion(src, block.rec);
       if (qualifies && block.dist != 0) continue;
       if (slice.used() + block.bits + reserve > fmt.budget) continue;
-      if (adaptive_mode(block.mode) && block.bits > fmt.cost_cap) continue;
+      if (adaptive_mode(block.mode) && block.bits > cost_cap(fmt, slice.qp()))
+        continue;
       allowed[m] = true;
       const int64_t cost = 16 * block.dist + lambda * block.bits;
       if (chosen < 0 || cost < best) {
@@ -1216,7 +1223,9 @@ int sch_rf(const SchConfig& cfg) {
 }
 
 int sch_tail(const SchConfig& cfg) { return make_format(cfg).tail; }
-int sch_cost_cap(const SchConfig& cfg) { return make_format(cfg).cost_cap; }
+int sch_cost_cap(const SchConfig& cfg, int qp) {
+  return cost_cap(make_format(cfg), qp);
+}
 
 int sch_min_slice_h(int slice_w, int depth, int bpp) {
   if (!rate_valid(depth, bpp) || slice_w < 8) return 0;

@@ -86,7 +86,7 @@ int  sch_ns(const SchConfig& cfg);                    // 48-bit slots
 int  sch_qp_max(const SchConfig& cfg);                // 2N - 1
 int  sch_rf(const SchConfig& cfg);                    // forced-mode reserve
 int  sch_tail(const SchConfig& cfg);                  // tail reserve T
-int  sch_cost_cap(const SchConfig& cfg);              // adaptive-mode cost cap
+int  sch_cost_cap(const SchConfig& cfg, int qp);      // adaptive-mode cost cap
 int  sch_s_c(const SchConfig& cfg);                   // largest component group
 int  sch_shift(int comp, int qp);                     // s_c(QP), comp 0 = Y
 
