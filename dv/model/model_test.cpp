@@ -1294,7 +1294,9 @@ void test_config() {
       {"FRAME_W 56", [](SchConfig& c) { c.frame_w = 56; }, false},
       {"FRAME_W 1928", [](SchConfig& c) { c.frame_w = 1928; }, false},
       {"FRAME_W 1916", [](SchConfig& c) { c.frame_w = 1916; }, false},
-      {"FRAME_W 64", [](SchConfig& c) { c.frame_w = 64; }, true},
+      {"FRAME_W 64", [](SchConfig& c) { c.frame_w = 64; c.slice_w = 64; }, true},
+      {"SLICE_W FRAME_W + 8", [](SchConfig& c) { c.frame_w = 1280; c.slice_w = 1288; }, false},
+      {"SLICE_W FRAME_W", [](SchConfig& c) { c.frame_w = 1280; c.slice_w = 1280; }, true},
       {"FRAME_H odd", [](SchConfig& c) { c.frame_h = 1079; }, false},
       {"FRAME_H 2160", [](SchConfig& c) { c.frame_h = 2160; }, true},
       {"FRAME_H 2268", [](SchConfig& c) { c.frame_h = 2268; }, false},
@@ -1363,7 +1365,7 @@ void test_roundtrip() {
       {64, 0, 64, 0},     {72, 0, 64, 0},      {128, 0, 64, 0},
       {136, 0, 64, 0},    {200, 0, 96, 0},     {256, 16, 256, 16},
       {480, 32, 480, 16}, {1920, 0, 64, 0},    {1912, 0, 64, 0},
-      {1000, 8, 200, 8},  {1920, 24, 1920, 8}, {64, 12, 1920, 12},
+      {1000, 8, 200, 8},  {1920, 24, 1920, 8}, {1920, 12, 1912, 12},
       {488, 20, 480, 10}, {960, 12, 168, 2},   {352, 36, 88, 12},
   };
   for (const Rate& rate : kRates)

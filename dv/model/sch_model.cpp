@@ -1248,6 +1248,7 @@ bool sch_config_legal(const SchConfig& cfg, std::string* why) {
     return fail("FRAME_W is not a multiple of 8 from 64 to 1920");
   if (cfg.slice_w % 8 != 0 || cfg.slice_w < 64 || cfg.slice_w > 1920)
     return fail("SLICE_W is not a multiple of 8 from 64 to 1920");
+  if (cfg.slice_w > cfg.frame_w) return fail("SLICE_W is wider than FRAME_W");
   if (!rate_valid(cfg.depth, cfg.bpp))
     return fail("depth and rate are not a valid combination");
   if (cfg.depth == 10 && !cfg.has_10bit)
