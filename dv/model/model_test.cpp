@@ -1281,8 +1281,9 @@ void test_config() {
                    reset.qp_init == 4,
                "reset values");
   bool tables = true;
-  for (int i = 0; i < 16; ++i) tables &= reset.th[i] == 80 * i - 140 && reset.qp[i] == i;
-  for (int q = 0; q < 20; ++q) tables &= reset.lambda[q] == 20u << q;
+  for (int i = 0; i < 16; ++i)
+    tables &= reset.th[i] == 1200 * i - 12000 && reset.qp[i] == std::max(0, i - 3);
+  for (int q = 0; q < 20; ++q) tables &= reset.lambda[q] == 5u << q;
   check.expect(tables, "reset tables");
 
   struct Case {
