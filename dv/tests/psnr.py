@@ -199,6 +199,15 @@ def main():
         print(f"mean {depth:2}-bit over {len(members)} images "
               f"(capped at {psnr_ceiling(depth)} dB): {mean_text}{limit_text}")
 
+        # Figures without the exact images, printed only
+        lossy = [(results[entry["name"]], entry["name"]) for entry in members
+                 if entry["name"] in results and not math.isinf(results[entry["name"]])]
+        if lossy and len(values) == len(members):
+            lossy_mean = sum(min(psnr, psnr_ceiling(depth)) for psnr, _ in lossy) / len(lossy)
+            worst_psnr, worst_name = min(lossy)
+            print(f"mean {depth:2}-bit over {len(lossy)} images not exact: "
+                  f"{lossy_mean:.2f} dB, worst {worst_name} {worst_psnr:.2f} dB")
+
     # Exact reconstruction
     known = {entry["name"] for entry in entries}
     for name in arguments.exact:
