@@ -47,13 +47,14 @@ struct SchConfig {
   int      bpp       = 8;  // 6, 8 or 10
   int      qp_init   = 4;
   uint32_t fm_base   = 0;
-  int16_t  th[16]    = {-140, -60, 20,  100, 180, 260, 340, 420,
-                        500,  580, 660, 740, 820, 900, 980, 1060};
-  uint8_t  qp[16]    = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15};
-  uint32_t lambda[20] = {20,     40,     80,     160,     320,
-                         640,    1280,   2560,   5120,    10240,
-                         20480,  40960,  81920,  163840,  327680,
-                         655360, 1310720, 2621440, 5242880, 10485760};
+  int16_t  th[16]    = {-12000, -10800, -9600, -8400, -7200, -6000,
+                        -4800,  -3600,  -2400, -1200, 0,     1200,
+                        2400,   3600,   4800,  6000};
+  uint8_t  qp[16]    = {0, 0, 0, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12};
+  uint32_t lambda[20] = {5,     10,     20,     40,      80,
+                         160,   320,    640,    1280,    2560,
+                         5120,  10240,  20480,  40960,   81920,
+                         163840, 327680, 655360, 1310720, 2621440};
   bool     partial   = false;
   int      win_col0  = 0;
   int      win_col1  = 0;
@@ -86,7 +87,7 @@ int  sch_ns(const SchConfig& cfg);                    // 48-bit slots
 int  sch_qp_max(const SchConfig& cfg);                // 2N - 1
 int  sch_rf(const SchConfig& cfg);                    // forced-mode reserve
 int  sch_tail(const SchConfig& cfg);                  // tail reserve T
-int  sch_cost_cap(const SchConfig& cfg);              // adaptive-mode cost cap
+int  sch_cost_cap(const SchConfig& cfg, int qp);      // adaptive-mode cost cap
 int  sch_s_c(const SchConfig& cfg);                   // largest component group
 int  sch_shift(int comp, int qp);                     // s_c(QP), comp 0 = Y
 
