@@ -356,8 +356,8 @@ Offset   Name            Access  Reset        Fields
 
 The reset configuration is a legal one: 1920 by 1080 pixels, 480 by 108
 slices, 8-bit at 8 bpp and ``QP_INIT`` 4. The reset tables are
-``TH_i = 80 i - 140`` and ``QP_i = i`` for the QP table, and
-``lambda(q) = 20 * 2^q`` for the lambda table.
+``TH_i = 1200 i - 12000`` and ``QP_i = max(0, i - 3)`` for the QP table, and
+``lambda(q) = 5 * 2^q`` for the lambda table.
 
 4.2 Format set, shadows and commit
 ----------------------------------

@@ -140,14 +140,12 @@ package sch_pred_pkg;
   // ---------------------------------------------------------------------------
   // Cost cap of the decision
   // ---------------------------------------------------------------------------
-  // Largest cost of a transform, DPCM or block-prediction candidate: twice the
-  // block budget of the rate
-  function automatic int unsigned cost_cap(int unsigned rate);
-    case (rate)
-      0:       return 192;
-      1:       return 256;
-      default: return 320;
-    endcase
+  // Largest cost of a transform, DPCM or block-prediction candidate: the raw
+  // block, 16 (3N + 2) bits, up to QP N - 2, and three block budgets above
+  function automatic int unsigned cost_cap(int unsigned rate, logic [QpW-1:0] qp);
+    if (rate == 2) return (qp <= QpW'(8)) ? 512 : 480;
+    if (qp <= QpW'(6)) return 416;
+    return (rate == 0) ? 288 : 384;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -97,11 +97,11 @@ package sch_regs_pkg;
   localparam int ResetSliceBeats = (ResetBudget + 127) / 128;
 
   function automatic logic [31:0] reset_qp_table(int entry);
-    return {11'b0, QpW'(entry), ThW'(80 * entry - 140)};
+    return {11'b0, QpW'(entry < 3 ? 0 : entry - 3), ThW'(1200 * entry - 12000)};
   endfunction
 
   function automatic logic [31:0] reset_lambda(int entry);
-    return 32'(20) << entry;
+    return 32'(5) << entry;
   endfunction
 
   function automatic sch_fmt_t reset_fmt();
@@ -126,8 +126,8 @@ package sch_regs_pkg;
   function automatic sch_qpt_t [QpTableEntries-1:0] reset_qpt();
     sch_qpt_t [QpTableEntries-1:0] table_value;
     for (int entry = 0; entry < QpTableEntries; entry++) begin
-      table_value[entry].th = ThW'(80 * entry - 140);
-      table_value[entry].qp = QpW'(entry);
+      table_value[entry].th = ThW'(1200 * entry - 12000);
+      table_value[entry].qp = QpW'(entry < 3 ? 0 : entry - 3);
     end
     return table_value;
   endfunction

@@ -173,12 +173,13 @@
 #define SCH_DEC_FRAMES_RESET     0x00000000u
 #define SCH_AXI_ERRORS_RESET     0x00000000u
 
-/* TH_i = 80 i - 140 as 16-bit two's complement, QP_i = i */
+/* TH_i = 1200 i - 12000 as 16-bit two's complement, QP_i = max(0, i - 3) */
 #define SCH_QP_TABLE_RESET(i)                                                \
-  ((((unsigned)(i) << SCH_QP_TABLE_QP_SHIFT) & SCH_QP_TABLE_QP_MASK) |       \
-   ((80u * (unsigned)(i) - 140u) & SCH_QP_TABLE_TH_MASK))
+  (((((unsigned)(i) < 3u ? 0u : (unsigned)(i) - 3u) << SCH_QP_TABLE_QP_SHIFT) & \
+    SCH_QP_TABLE_QP_MASK) |                                                  \
+   ((1200u * (unsigned)(i) - 12000u) & SCH_QP_TABLE_TH_MASK))
 
-/* lambda(q) = 20 * 2^q */
-#define SCH_LAMBDA_RESET(q)      (20u << (unsigned)(q))
+/* lambda(q) = 5 * 2^q */
+#define SCH_LAMBDA_RESET(q)      (5u << (unsigned)(q))
 
 #endif /* SCH_REGS_H */

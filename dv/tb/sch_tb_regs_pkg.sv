@@ -157,12 +157,12 @@ package sch_tb_regs_pkg;
     endcase
     if (address >= RegQpTable && address < RegLambda) begin
       index = int'(address - RegQpTable) / 4;
-      threshold = 16'(80 * index - 140);
-      return {11'h0, 5'(index), threshold};
+      threshold = 16'(1200 * index - 12000);
+      return {11'h0, 5'(index < 3 ? 0 : index - 3), threshold};
     end
     if (address >= RegLambda && address <= RegLast) begin
       index = int'(address - RegLambda) / 4;
-      return 32'(20) << index;
+      return 32'(5) << index;
     end
     return '0;
   endfunction

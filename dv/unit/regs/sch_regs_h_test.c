@@ -96,13 +96,15 @@ int main(void) {
   check(SCH_ENC_FRAMES_RESET == 0u && SCH_DEC_FRAMES_RESET == 0u && SCH_AXI_ERRORS_RESET == 0u,
         "counter resets");
   for (entry = 0u; entry < SCH_QP_TABLE_ENTRIES; entry++) {
-    long threshold = 80L * (long)entry - 140L;
+    long threshold = 1200L * (long)entry - 12000L;
     unsigned th = (unsigned)(threshold & 0xFFFFL);
-    check(SCH_QP_TABLE_RESET(entry) == ((entry << 16) | th), "QP table reset");
+    unsigned qp = entry < 3u ? 0u : entry - 3u;
+    check(SCH_QP_TABLE_RESET(entry) == ((qp << 16) | th), "QP table reset");
   }
-  check(SCH_QP_TABLE_RESET(0) == 0x0000FF74u, "TH_0 is -140");
+  check(SCH_QP_TABLE_RESET(0) == 0x0000D120u, "TH_0 is -12000");
+  check(SCH_QP_TABLE_RESET(15) == 0x000C1770u, "TH_15 is 6000 with QP 12");
   for (entry = 0u; entry < SCH_LAMBDA_ENTRIES; entry++) {
-    unsigned long lambda = 20ul;
+    unsigned long lambda = 5ul;
     unsigned step;
     for (step = 0u; step < entry; step++) {
       lambda *= 2ul;

@@ -114,13 +114,13 @@ module sch_regs_tb #(
     value.format     = 32'h0000_0480;
     value.fm_base    = 32'h0000_0000;
     for (int entry = 0; entry < 16; entry++) begin
-      value.qp_table[entry] = {11'b0, 5'(entry), 16'(80 * entry - 140)};
+      value.qp_table[entry] = {11'b0, 5'(entry < 3 ? 0 : entry - 3), 16'(1200 * entry - 12000)};
     end
     return value;
   endfunction
 
   function automatic logic [31:0] reset_lambda(input int entry);
-    return 32'(20 * (1 << entry));
+    return 32'(5 * (1 << entry));
   endfunction
 
   function automatic bit same_set(input format_set_t a, input format_set_t b);
