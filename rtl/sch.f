@@ -11,6 +11,7 @@ rtl/sch_blk_if.sv
 rtl/sch_cand_if.sv
 rtl/sch_nbr_if.sv
 rtl/sch_fb_if.sv
+rtl/sch_loop_if.sv
 rtl/sch_code_if.sv
 rtl/sch_rec_if.sv
 rtl/sch_step_if.sv
@@ -30,6 +31,7 @@ rtl/sch_ingest_lbuf.sv
 rtl/sch_ingest_blocks.sv
 rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
+rtl/sch_ev_dpcm.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv

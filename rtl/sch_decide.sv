@@ -1,24 +1,27 @@
 // =============================================================================
-// sch_decide.sv : block mode decision under the slice budget
+// sch_decide.sv : mode decision, rate control and block feedback
 // =============================================================================
 
 module sch_decide
   import sch_pkg::*;
+  import sch_pred_pkg::*;
 #(
     parameter bit                  SCH_HAS_10BIT = 1'b1,
     parameter bit                  SCH_HAS_BP    = 1'b1,
-    parameter logic [NumModes-1:0] CAND_PRESENT  = 5'b11111
+    parameter logic [NumModes-1:0] CAND_PRESENT  = 5'b11111,
+    parameter int                  OUT_DEPTH     = 4
 ) (
-    input logic           clk,
-    input logic           rst_n,
-          sch_cand_if.dst xform,
-          sch_cand_if.dst dpcm,
-          sch_cand_if.dst bp,
-          sch_cand_if.dst mid,
-          sch_cand_if.dst two,
-          sch_cfg_if.dst  cfg,
-          sch_code_if.src code,
-          sch_rec_if.src  rec
+    input logic              clk,
+    input logic              rst_n,
+          sch_cand_if.dst    xform,
+          sch_cand_if.dst    bp,
+          sch_cand_if.dst    mid,
+          sch_cand_if.dst    two,
+          sch_loop_if.decide loop,
+          sch_cfg_if.dst     cfg,
+          sch_code_if.src    code,
+          sch_rec_if.src     rec,
+          sch_fb_if.src      fb
 );
 
   localparam int Cands = NumModes;
@@ -27,13 +30,20 @@ module sch_decide
   localparam int CandBp = int'(ModeBp);
   localparam int CandMid = int'(ModeMid);
   localparam int CandTwo = int'(ModeTwo);
+  localparam int Banks = 2;
+  localparam int Stages = 9;
   localparam int ProductW = LambdaW + CostW;
   localparam int WeightW = DistW + 5;
   localparam int RoomW = BudgetW + 3;
-  localparam int SliceContexts = 2 ** SliceColW;
+  localparam int FullW = ThW;
+  localparam int Contexts = MaxSlicesPerRow;
+  localparam int CodeW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
+  localparam int CountW = $clog2(OUT_DEPTH + 1);
 
-  // The midpoint candidate is the fallback of every block and carries the
-  // block's tag and rate-control QP for the whole join.
+  // Scenario index: the block before chose DPCM (1) or another mode (0)
+  localparam int ScOther = 0;
+  localparam int ScDpcm = 1;
+
   if (!CAND_PRESENT[CandMid]) begin : g_bad_present
     $error("sch_decide: the midpoint candidate must be present");
   end
@@ -50,11 +60,68 @@ module sch_decide
     endcase
   endfunction
 
+  function automatic logic signed [FullW-1:0] clamp_full(logic signed [FullW+1:0] value);
+    if (value < -(FullW + 2)'(32768)) return -FullW'(32768);
+    if (value > (FullW + 2)'(32767)) return FullW'(32767);
+    return FullW'(value);
+  endfunction
+
+  logic             depth10;
+  logic [  QpW-1:0] qp_ceiling;
+  logic [CostW-1:0] cap;
+  logic [      9:0] block_budget;
+
+  assign depth10      = SCH_HAS_10BIT && cfg.fmt.depth10;
+  assign qp_ceiling   = qp_max(depth10);
+  assign cap          = CostW'(cost_cap(rate_index(depth10, cfg.fmt.bpp)));
+  assign block_budget = 10'(cfg.fmt.bpp) << 4;
+
+  function automatic logic [QpW-1:0] qp_of_fullness(logic signed [FullW-1:0] fullness);
+    logic [3:0] index;
+    logic [QpW-1:0] value;
+    index = '0;
+    for (int entry = 1; entry < QpTableEntries; entry++) begin
+      if (fullness >= cfg.qpt[entry].th) index = index + 1'b1;
+    end
+    value = cfg.qpt[index].qp;
+    return (value > qp_ceiling) ? qp_ceiling : value;
+  endfunction
+
   // ===========================================================================
-  // Candidate inputs
+  // Offsets
   // ===========================================================================
 
-  // Inputs of absent candidates are ignored.
+  // A launched block runs a fixed schedule. Offset 0 is the clock after the
+  // launch, and launches are at least four clocks apart.
+  logic              launch;
+  logic [Stages-1:0] at;
+  logic              launch_bank;
+  logic [       4:0] bank_at;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at          <= '0;
+      launch_bank <= 1'b0;
+    end else begin
+      at <= {at[Stages-2:0], launch};
+      if (launch) begin
+        launch_bank <= !launch_bank;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bank_at <= {bank_at[3:0], launch_bank};
+  end
+
+  // ===========================================================================
+  // Candidate banks
+  // ===========================================================================
+
+  // Each candidate has two banks, used by alternate blocks, so that the next
+  // block's candidates can arrive while a block is being decided. A bank is
+  // freed at offset 4, once the block's best non-DPCM candidate is copied.
+  // The DPCM candidate comes over the loop interface, so its slot is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [Cands-1:0] in_valid;
   logic      [Cands-1:0] in_offered;
@@ -67,9 +134,9 @@ module sch_decide
   sch_code_t             in_code      [Cands];
   sch_blk_t              in_recon     [Cands];
 
-  assign in_valid[CandXform]      = xform.valid;
   assign in_tag[CandXform]        = xform.tag;
   assign in_qp[CandXform]         = xform.qp;
+  assign in_valid[CandXform]      = xform.valid;
   assign in_offered[CandXform]    = xform.offered;
   assign in_distortion[CandXform] = xform.distortion;
   assign in_cost[CandXform]       = xform.cost;
@@ -77,19 +144,9 @@ module sch_decide
   assign in_recon[CandXform]      = xform.recon;
   assign xform.ready              = in_ready[CandXform];
 
-  assign in_valid[CandDpcm]       = dpcm.valid;
-  assign in_tag[CandDpcm]         = dpcm.tag;
-  assign in_qp[CandDpcm]          = dpcm.qp;
-  assign in_offered[CandDpcm]     = dpcm.offered;
-  assign in_distortion[CandDpcm]  = dpcm.distortion;
-  assign in_cost[CandDpcm]        = dpcm.cost;
-  assign in_code[CandDpcm]        = dpcm.code;
-  assign in_recon[CandDpcm]       = dpcm.recon;
-  assign dpcm.ready               = in_ready[CandDpcm];
-
-  assign in_valid[CandBp]         = bp.valid;
   assign in_tag[CandBp]           = bp.tag;
   assign in_qp[CandBp]            = bp.qp;
+  assign in_valid[CandBp]         = bp.valid;
   assign in_offered[CandBp]       = bp.offered;
   assign in_distortion[CandBp]    = bp.distortion;
   assign in_cost[CandBp]          = bp.cost;
@@ -97,9 +154,9 @@ module sch_decide
   assign in_recon[CandBp]         = bp.recon;
   assign bp.ready                 = in_ready[CandBp];
 
-  assign in_valid[CandMid]        = mid.valid;
   assign in_tag[CandMid]          = mid.tag;
   assign in_qp[CandMid]           = mid.qp;
+  assign in_valid[CandMid]        = mid.valid;
   assign in_offered[CandMid]      = mid.offered;
   assign in_distortion[CandMid]   = mid.distortion;
   assign in_cost[CandMid]         = mid.cost;
@@ -107,9 +164,9 @@ module sch_decide
   assign in_recon[CandMid]        = mid.recon;
   assign mid.ready                = in_ready[CandMid];
 
-  assign in_valid[CandTwo]        = two.valid;
   assign in_tag[CandTwo]          = two.tag;
   assign in_qp[CandTwo]           = two.qp;
+  assign in_valid[CandTwo]        = two.valid;
   assign in_offered[CandTwo]      = two.offered;
   assign in_distortion[CandTwo]   = two.distortion;
   assign in_cost[CandTwo]         = two.cost;
@@ -117,340 +174,522 @@ module sch_decide
   assign in_recon[CandTwo]        = two.recon;
   assign two.ready                = in_ready[CandTwo];
 
-  // ===========================================================================
-  // Join
-  // ===========================================================================
+  assign in_tag[CandDpcm]         = '0;
+  assign in_qp[CandDpcm]          = '0;
+  assign in_valid[CandDpcm]       = 1'b0;
+  assign in_offered[CandDpcm]     = 1'b0;
+  assign in_distortion[CandDpcm]  = '0;
+  assign in_cost[CandDpcm]        = '0;
+  assign in_code[CandDpcm]        = '0;
+  assign in_recon[CandDpcm]       = '0;
 
-  // Each present candidate is taken into its own slot as soon as it arrives,
-  // so no evaluator waits for another. The slots free together when the
-  // choice is loaded into the output registers.
-  logic                  release_block;
-  logic      [Cands-1:0] held;
+  logic                  running;
   logic      [Cands-1:0] take;
-  logic      [Cands-1:0] held_offered;
-  logic      [DistW-1:0] held_distortion[Cands];
-  logic      [CostW-1:0] held_cost      [Cands];
-  sch_code_t             held_code      [Cands];
-  sch_blk_t              held_recon     [Cands];
+  logic      [Cands-1:0] bank_ready;
+  logic      [Banks-1:0] bank_valid     [Cands];
+  logic      [Banks-1:0] bank_offered   [Cands];
+  logic      [DistW-1:0] bank_distortion[Cands] [Banks];
+  logic      [CostW-1:0] bank_cost      [Cands] [Banks];
+  sch_code_t             bank_code      [Cands] [Banks];
+  sch_blk_t              bank_recon     [Cands] [Banks];
 
-  for (genvar index = 0; index < Cands; index++) begin : g_slot
-    if (CAND_PRESENT[index]) begin : g_present
-      logic                  ready_q;
-      logic                  held_q;
-      logic                  offered_q;
-      logic      [DistW-1:0] distortion_q;
-      logic      [CostW-1:0] cost_q;
-      sch_code_t             code_q;
-      sch_blk_t              recon_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
 
-      assign take[index] = in_valid[index] && ready_q;
+  for (genvar index = 0; index < Cands; index++) begin : g_bank
+    if (CAND_PRESENT[index] && index != CandDpcm) begin : g_present
+      logic                  take_bank;
+      logic      [Banks-1:0] valid_q;
+      logic      [Banks-1:0] offered_q;
+      logic      [DistW-1:0] distortion_q[Banks];
+      logic      [CostW-1:0] cost_q      [Banks];
+      sch_code_t             code_q      [Banks];
+      sch_blk_t              recon_q     [Banks];
+
+      assign in_ready[index] = running && !valid_q[take_bank];
+      assign take[index]     = in_valid[index] && in_ready[index];
 
       always_ff @(posedge clk) begin
         if (!rst_n) begin
-          ready_q <= 1'b0;
-          held_q  <= 1'b0;
+          take_bank <= 1'b0;
+          valid_q   <= '0;
         end else begin
           if (take[index]) begin
-            ready_q <= 1'b0;
-            held_q  <= 1'b1;
-          end else if (release_block || !held_q) begin
-            ready_q <= 1'b1;
-            held_q  <= 1'b0;
+            take_bank <= !take_bank;
+          end
+          for (int bank = 0; bank < Banks; bank++) begin
+            if (take[index] && take_bank == 1'(bank)) begin
+              valid_q[bank] <= 1'b1;
+            end else if (at[4] && bank_at[4] == 1'(bank)) begin
+              valid_q[bank] <= 1'b0;
+            end
           end
         end
       end
 
       always_ff @(posedge clk) begin
         if (take[index]) begin
-          offered_q    <= in_offered[index];
-          distortion_q <= in_distortion[index];
-          cost_q       <= in_cost[index];
-          code_q       <= in_code[index];
-          recon_q      <= in_recon[index];
+          offered_q[take_bank]    <= in_offered[index];
+          distortion_q[take_bank] <= in_distortion[index];
+          cost_q[take_bank]       <= in_cost[index];
+          code_q[take_bank]       <= in_code[index];
+          recon_q[take_bank]      <= in_recon[index];
         end
       end
 
-      assign in_ready[index]        = ready_q;
-      assign held[index]            = held_q;
-      assign held_offered[index]    = offered_q;
-      assign held_distortion[index] = distortion_q;
-      assign held_cost[index]       = cost_q;
-      assign held_code[index]       = code_q;
-      assign held_recon[index]      = recon_q;
+      assign bank_valid[index]   = valid_q;
+      assign bank_offered[index] = offered_q;
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_view
+        assign bank_distortion[index][bank] = distortion_q[bank];
+        assign bank_cost[index][bank]       = cost_q[bank];
+        assign bank_code[index][bank]       = code_q[bank];
+        assign bank_recon[index][bank]      = recon_q[bank];
+      end
 
     end else begin : g_absent
-      logic running_q;
-
-      // ready stays low in reset like every other ready
-      always_ff @(posedge clk) begin
-        if (!rst_n) begin
-          running_q <= 1'b0;
-        end else begin
-          running_q <= 1'b1;
-        end
+      // An absent candidate accepts and drops anything, and is never offered.
+      assign in_ready[index]     = running;
+      assign take[index]         = 1'b0;
+      assign bank_valid[index]   = '1;
+      assign bank_offered[index] = '0;
+      for (genvar bank = 0; bank < Banks; bank++) begin : g_view
+        assign bank_distortion[index][bank] = '0;
+        assign bank_cost[index][bank]       = '0;
+        assign bank_code[index][bank]       = '0;
+        assign bank_recon[index][bank]      = '0;
       end
-
-      assign take[index]            = 1'b0;
-      assign in_ready[index]        = running_q;
-      assign held[index]            = 1'b1;
-      assign held_offered[index]    = 1'b0;
-      assign held_distortion[index] = '0;
-      assign held_cost[index]       = '0;
-      assign held_code[index]       = '0;
-      assign held_recon[index]      = '0;
     end
   end
 
-  // block tag, QP and the operands that only need the tag
-  sch_tag_t                 block_tag;
-  logic     [      QpW-1:0] block_qp;
-  logic     [  LambdaW-1:0] block_lambda;
-  logic     [BlockNumW-1:0] blocks_after;
-  logic     [  LambdaW-1:0] lambda_next;
-
-  // A QP past the lambda table reads its last entry.
   always_comb begin
-    lambda_next = cfg.lambda[LambdaEntries-1];
+    for (int index = 0; index < Cands; index++) begin
+      bank_ready[index] = bank_valid[index][launch_bank];
+    end
+  end
+
+  // The midpoint candidate carries the block's tag, QP and lambda.
+  sch_tag_t               mid_tag   [Banks];
+  logic     [    QpW-1:0] mid_qp    [Banks];
+  logic     [LambdaW-1:0] mid_lambda[Banks];
+  logic     [LambdaW-1:0] lambda_in;
+  logic                   mid_bank;
+
+  always_comb begin
+    lambda_in = cfg.lambda[LambdaEntries-1];
     for (int entry = 0; entry < LambdaEntries - 1; entry++) begin
-      if (in_qp[CandMid] == QpW'(entry)) begin
-        lambda_next = cfg.lambda[entry];
+      if (mid.qp == QpW'(entry)) begin
+        lambda_in = cfg.lambda[entry];
       end
     end
   end
+
+  assign mid_bank = g_bank[CandMid].g_present.take_bank;
 
   always_ff @(posedge clk) begin
     if (take[CandMid]) begin
-      block_tag    <= in_tag[CandMid];
-      block_qp     <= in_qp[CandMid];
-      block_lambda <= lambda_next;
-      blocks_after <= in_tag[CandMid].nb - in_tag[CandMid].n - 1'b1;
+      mid_tag[mid_bank]    <= mid.tag;
+      mid_qp[mid_bank]     <= mid.qp;
+      mid_lambda[mid_bank] <= lambda_in;
     end
   end
 
   // ===========================================================================
-  // Multiply stage
+  // Launch
   // ===========================================================================
 
-  logic                       started;
-  logic                       launch;
-  logic                       product_valid;
-  logic        [ProductW-1:0] product         [Cands];
-  logic        [ BudgetW-1:0] reserve_product;
-  logic signed [   RoomW-1:0] budget_room;
+  // Every block pushes one code at offset 8, so a launch needs room in the
+  // code queue for itself and for every block still in flight.
+  logic [CountW-1:0] out_count;
+  logic [       3:0] in_flight;
+  logic              spaced;
+  logic              out_room;
 
-  assign launch = &held && !started;
+  always_comb begin
+    in_flight = '0;
+    for (int stage = 0; stage < Stages; stage++) begin
+      in_flight = in_flight + 4'(at[stage]);
+    end
+  end
+
+  assign spaced = !(|at[2:0]);
+  assign out_room = 32'(out_count) + 32'(in_flight) < OUT_DEPTH;
+  assign launch = running && &bank_ready && loop.held && spaced && out_room;
+  assign loop.launch = launch;
+
+  // Block registers, held from offset 0 to 3
+  sch_tag_t                 block_tag;
+  logic     [      QpW-1:0] block_qp;
+  logic     [  LambdaW-1:0] block_lambda;
+  logic                     block_first;
+  logic                     block_same_slice;
+  logic     [SliceIdxW-1:0] last_slice;
+  logic                     last_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      started       <= 1'b0;
-      product_valid <= 1'b0;
-    end else begin
-      if (launch) begin
-        started <= 1'b1;
-      end else if (release_block) begin
-        started <= 1'b0;
-      end
-      product_valid <= launch;
+      last_valid <= 1'b0;
+    end else if (launch) begin
+      last_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (launch) begin
+      block_tag        <= mid_tag[launch_bank];
+      block_qp         <= mid_qp[launch_bank];
+      block_lambda     <= mid_lambda[launch_bank];
+      block_first      <= mid_tag[launch_bank].n == '0;
+      block_same_slice <= last_valid && last_slice == mid_tag[launch_bank].slice;
+      last_slice       <= mid_tag[launch_bank].slice;
+    end
+  end
+
+  // ===========================================================================
+  // Offset 0: products
+  // ===========================================================================
+
+  logic [ ProductW-1:0] product         [Cands];
+  logic [  BudgetW-1:0] reserve_product;
+  logic [    Cands-1:0] base_ok;
+  logic                 qualifying;
+  logic [BlockNumW-1:0] blocks_after;
+
+  assign blocks_after = block_tag.nb - block_tag.n - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (at[0]) begin
       for (int index = 0; index < Cands; index++) begin
-        product[index] <= ProductW'(block_lambda) * ProductW'(held_cost[index]);
+        logic exact_ok;
+        logic cap_ok;
+        exact_ok = !(CAND_PRESENT[CandTwo] && bank_offered[CandTwo][bank_at[0]]) ||
+            bank_distortion[index][bank_at[0]] == '0;
+        cap_ok = !adaptive_mode(sch_mode_e'(index)) || bank_cost[index][bank_at[0]] <= cap;
+        product[index] <= ProductW'(block_lambda) * ProductW'(bank_cost[index][bank_at[0]]);
+        base_ok[index] <= CAND_PRESENT[index] && index != CandDpcm &&
+            bank_offered[index][bank_at[0]] && exact_ok && cap_ok &&
+            (index != CandBp || SCH_HAS_BP);
       end
-      // R_f is below 2^8 and the block count below 2^18, so the product
-      // fits the budget width.
+      qualifying <= CAND_PRESENT[CandTwo] && bank_offered[CandTwo][bank_at[0]];
+      // R_f is below 2^8 and the block count below 2^18, so the product fits
       reserve_product <= BudgetW'(cfg.fmt.reserve_f) * BudgetW'(blocks_after);
-      budget_room     <= RoomW'(cfg.fmt.budget) - RoomW'(cfg.fmt.reserve_t);
     end
   end
 
   // ===========================================================================
-  // Slice contexts
+  // Offset 1: weights
   // ===========================================================================
 
-  // Bits used so far per slice column. The read is made in the multiply
-  // stage and the write-back on release, so a following block of the same
-  // slice, which launches at least one clock after the release, reads the
-  // updated count.
-  logic               context_enable;
-  logic [BudgetW-1:0] context_rdata;
-  logic [BudgetW-1:0] used_after;
+  logic        [WeightW-1:0] weight    [Cands];
+  logic signed [  RoomW-1:0] room_base;
 
-  assign context_enable = launch || release_block;
-
-  sch_ram_sp #(
-      .WIDTH(BudgetW),
-      .DEPTH(SliceContexts)
-  ) u_context (
-      .clk  (clk),
-      .en   (context_enable),
-      .we   (release_block),
-      .addr (block_tag.slice_col),
-      .wdata(used_after),
-      .rdata(context_rdata)
-  );
-
-  // ===========================================================================
-  // Rule stage
-  // ===========================================================================
-
-  logic                      qualifying;
-  logic        [BudgetW-1:0] used_before;
-  logic signed [  RoomW-1:0] room;
-  logic        [  Cands-1:0] fits_budget;
-  logic        [  Cands-1:0] exact_enough;
-  logic        [  Cands-1:0] allowed;
-  logic        [  Cands-1:0] forced;
-  logic        [WeightW-1:0] weight        [Cands];
-  logic                      rule_valid;
-  logic        [  Cands-1:0] allowed_q;
-  logic        [WeightW-1:0] weight_q      [Cands];
-  logic        [BudgetW-1:0] used_before_q;
-
-  assign qualifying = CAND_PRESENT[CandTwo] && held_offered[CandTwo];
-  assign used_before = (block_tag.n == '0) ? '0 : context_rdata;
-  assign room = budget_room - RoomW'(reserve_product) - RoomW'(used_before);
-
-  always_comb begin
-    for (int index = 0; index < Cands; index++) begin
-      fits_budget[index] = $signed(RoomW'(held_cost[index])) <= room;
-      exact_enough[index] = !qualifying || held_distortion[index] == '0;
-      allowed[index] = CAND_PRESENT[index] && held_offered[index] && fits_budget[index] &&
-          exact_enough[index];
-      weight[index] = {held_distortion[index], 4'b0000} + WeightW'(product[index]);
-    end
-    if (!SCH_HAS_BP) begin
-      allowed[CandBp] = 1'b0;
-    end
-
-    // Midpoint, or two-color for a qualifying block, always fits a legal
-    // slice. The checker asserts it, and forcing it here keeps the choice
-    // defined even if it did not.
-    forced = '0;
-    if (qualifying) begin
-      forced[CandTwo] = 1'b1;
-    end else begin
-      forced[CandMid] = 1'b1;
+  always_ff @(posedge clk) begin
+    if (at[1]) begin
+      for (int index = 0; index < Cands; index++) begin
+        weight[index] <= {bank_distortion[index][bank_at[1]], 4'b0000} + WeightW'(product[index]);
+      end
+      room_base <= RoomW'(cfg.fmt.budget) - RoomW'(cfg.fmt.reserve_t) - RoomW'(reserve_product);
     end
   end
+
+  // ===========================================================================
+  // Offset 2: order and room
+  // ===========================================================================
+
+  // The bits used before this block depend on the cost chosen for the block
+  // before when both are in one slice, so the room is formed for both of its
+  // possible choices.
+  logic [Cands-1:0] beaten_by[Cands];
+  logic [BudgetW-1:0] used_before[2];
+  logic signed [RoomW-1:0] room[2];
+  logic [BudgetW-1:0] used_last;
+  logic [CostW-1:0] other_cost_last;
+  logic [BudgetW-1:0] context_used[Contexts];
+  logic signed [FullW-1:0] context_full[Contexts];
+
+  always_ff @(posedge clk) begin
+    if (at[2]) begin
+      for (int index = 0; index < Cands; index++) begin
+        for (int other = 0; other < Cands; other++) begin
+          beaten_by[index][other] <= weight[other] < weight[index] ||
+              (weight[other] == weight[index] && tie_rank(other) < tie_rank(index));
+        end
+      end
+      for (int scenario = 0; scenario < 2; scenario++) begin
+        logic [BudgetW-1:0] used;
+        if (block_first) begin
+          used = '0;
+        end else if (block_same_slice) begin
+          used = used_last + BudgetW'(scenario == ScDpcm ? loop.cost : other_cost_last);
+        end else begin
+          used = context_used[block_tag.slice_col];
+        end
+        used_before[scenario] <= used;
+        room[scenario] <= room_base - RoomW'(used);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Offset 3: best non-DPCM candidate per scenario
+  // ===========================================================================
+
+  logic     [  Cands-1:0] other_win       [2];
+
+  // Block values held from offset 4 to 7
+  sch_tag_t               late_tag;
+  logic     [    QpW-1:0] late_qp;
+  logic     [LambdaW-1:0] late_lambda;
+  logic                   late_first;
+  logic                   late_same_slice;
+  logic                   late_qualifying;
+
+  always_ff @(posedge clk) begin
+    if (at[3]) begin
+      for (int scenario = 0; scenario < 2; scenario++) begin
+        logic [Cands-1:0] allowed;
+        logic [Cands-1:0] winner;
+        sch_ycc_t [1:0] left;
+        for (int index = 0; index < Cands; index++) begin
+          allowed[index] = base_ok[index] &&
+              $signed(RoomW'(bank_cost[index][bank_at[3]])) <= room[scenario];
+        end
+        // Midpoint, or two-color for a qualifying block, always fits a legal
+        // slice. The checker asserts it, and forcing it keeps the choice
+        // defined if it did not.
+        if (qualifying) begin
+          allowed[CandTwo] = 1'b1;
+        end else begin
+          allowed[CandMid] = 1'b1;
+        end
+        left = '0;
+        for (int index = 0; index < Cands; index++) begin
+          winner[index] = allowed[index] && (allowed & beaten_by[index]) == '0;
+          if (winner[index]) begin
+            left[0] = left[0] | bank_recon[index][bank_at[3]][7];
+            left[1] = left[1] | bank_recon[index][bank_at[3]][15];
+          end
+        end
+        other_win[scenario]   <= winner;
+        loop.w_left[scenario] <= left;
+      end
+      late_tag        <= block_tag;
+      late_qp         <= block_qp;
+      late_lambda     <= block_lambda;
+      late_first      <= block_first;
+      late_same_slice <= block_same_slice;
+      late_qualifying <= qualifying;
+    end
+  end
+
+  // ===========================================================================
+  // Offset 4: resolve with the decision of the block before
+  // ===========================================================================
+
+  logic        [  Cands-1:0] other_now;
+  sch_mode_e                 other_mode;
+  logic        [  CostW-1:0] other_cost;
+  logic        [WeightW-1:0] other_weight;
+  sch_code_t                 other_code;
+  sch_blk_t                  other_recon;
+  logic signed [  RoomW-1:0] room_now;
+
+  assign other_now = other_win[loop.last_dpcm];
+
+  always_ff @(posedge clk) begin
+    if (at[4]) begin
+      sch_mode_e mode;
+      logic [CostW-1:0] cost;
+      logic [WeightW-1:0] weight_chosen;
+      sch_code_t code_chosen;
+      sch_blk_t recon_chosen;
+      mode          = ModeMid;
+      cost          = '0;
+      weight_chosen = '0;
+      code_chosen   = '0;
+      recon_chosen  = '0;
+      for (int index = 0; index < Cands; index++) begin
+        if (other_now[index]) begin
+          mode          = sch_mode_e'(index);
+          cost          = cost | bank_cost[index][bank_at[4]];
+          weight_chosen = weight_chosen | weight[index];
+          code_chosen   = code_chosen | bank_code[index][bank_at[4]];
+          recon_chosen  = recon_chosen | bank_recon[index][bank_at[4]];
+        end
+      end
+      other_mode   <= mode;
+      other_cost   <= cost;
+      other_weight <= weight_chosen;
+      other_code   <= code_chosen;
+      other_recon  <= recon_chosen;
+      used_last    <= used_before[loop.last_dpcm];
+      room_now     <= room[loop.last_dpcm];
+    end
+  end
+
+  assign other_cost_last = other_cost;
+
+  // ===========================================================================
+  // Offset 6: DPCM product and fullness
+  // ===========================================================================
+
+  logic        [ProductW-1:0] dpcm_product;
+  logic                       dpcm_ok;
+  logic signed [   FullW-1:0] full_after   [2];
+  logic signed [   FullW-1:0] full_last;
+
+  always_ff @(posedge clk) begin
+    if (at[6]) begin
+      logic signed [FullW-1:0] full_before;
+      dpcm_product <= ProductW'(late_lambda) * ProductW'(loop.cost);
+      dpcm_ok <= loop.cost <= cap && $signed(
+          RoomW'(loop.cost)
+      ) <= room_now && (!late_qualifying || loop.distortion == '0);
+      if (late_first) begin
+        full_before = FullW'(cfg.fmt.reserve_t);
+      end else if (late_same_slice) begin
+        full_before = full_last;
+      end else begin
+        full_before = context_full[late_tag.slice_col];
+      end
+      full_after[ScDpcm] <= clamp_full(
+          (FullW + 2)'(full_before) + (FullW + 2)'(loop.cost) - (FullW + 2)'(block_budget)
+      );
+      full_after[ScOther] <= clamp_full(
+          (FullW + 2)'(full_before) + (FullW + 2)'(other_cost) - (FullW + 2)'(block_budget)
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Offset 7: decision
+  // ===========================================================================
+
+  logic     [WeightW-1:0] dpcm_weight;
+  logic                   choose_dpcm;
+  logic     [    QpW-1:0] qp_after    [2];
+  sch_tag_t               final_tag;
+  logic     [    QpW-1:0] final_qp;
+
+  // DPCM comes after two-color and transform in the tie order and before
+  // block prediction and midpoint.
+  assign dpcm_weight = {loop.distortion, 4'b0000} + WeightW'(dpcm_product);
+  assign choose_dpcm = dpcm_ok && (dpcm_weight < other_weight ||
+      (dpcm_weight == other_weight && other_mode inside {ModeBp, ModeMid}));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rule_valid <= 1'b0;
-    end else begin
-      if (product_valid) begin
-        rule_valid <= 1'b1;
-      end else if (release_block) begin
-        rule_valid <= 1'b0;
-      end
+      loop.last_dpcm <= 1'b0;
+    end else if (at[7]) begin
+      loop.last_dpcm <= choose_dpcm;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (product_valid) begin
-      allowed_q     <= allowed | forced;
-      weight_q      <= weight;
-      used_before_q <= used_before;
+    if (at[7]) begin
+      for (int scenario = 0; scenario < 2; scenario++) begin
+        qp_after[scenario] <= qp_of_fullness(full_after[scenario]);
+      end
+      final_tag <= late_tag;
+      final_qp  <= late_qp;
     end
   end
 
   // ===========================================================================
-  // Choice
+  // Offset 8: chosen block
   // ===========================================================================
 
-  logic      [Cands-1:0] winner;
-  logic      [CostW-1:0] chosen_cost;
-  sch_code_t             chosen_code;
-  sch_blk_t              chosen_recon;
-  sch_mode_e             chosen_mode;
-  logic      [  QpW-1:0] chosen_qp;
-  logic                  code_free;
-  logic                  depth10;
+  logic      [  CostW-1:0] chosen_cost;
+  sch_code_t               chosen_code;
+  sch_blk_t                chosen_recon;
+  sch_mode_e               chosen_mode;
+  logic      [    QpW-1:0] chosen_qp;
+  sch_kctx_t               k_left;
+  logic      [BudgetW-1:0] used_after;
 
-  // A candidate wins when no other allowed one is lighter, or as heavy and
-  // earlier in the tie order.
+  assign chosen_cost  = loop.last_dpcm ? loop.cost : other_cost;
+  assign chosen_code  = loop.last_dpcm ? loop.code : other_code;
+  assign chosen_recon = loop.last_dpcm ? loop.recon : other_recon;
+  assign chosen_mode  = loop.last_dpcm ? ModeDpcm : other_mode;
+  assign used_after   = used_last + BudgetW'(chosen_cost);
+
   always_comb begin
-    for (int index = 0; index < Cands; index++) begin
-      winner[index] = allowed_q[index];
-      for (int other = 0; other < Cands; other++) begin
-        logic lighter;
-        logic earlier;
-        lighter = weight_q[other] < weight_q[index];
-        earlier = weight_q[other] == weight_q[index] && tie_rank(other) < tie_rank(index);
-        if (other != index && allowed_q[other] && (lighter || earlier)) begin
-          winner[index] = 1'b0;
-        end
+    case (chosen_mode)
+      ModeMid: chosen_qp = qp_ceiling;
+      ModeTwo: chosen_qp = '0;
+      default: chosen_qp = final_qp;
+    endcase
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        k_left[comp][group] = adaptive_mode(chosen_mode) ? k_next(
+            group_sum(chosen_code.comp[comp], group), depth10) : chosen_code.comp[comp].k[group];
       end
     end
   end
 
-  always_comb begin
-    chosen_cost  = '0;
-    chosen_code  = '0;
-    chosen_recon = '0;
-    for (int index = 0; index < Cands; index++) begin
-      if (winner[index]) begin
-        chosen_cost  = chosen_cost | held_cost[index];
-        chosen_code  = chosen_code | held_code[index];
-        chosen_recon = chosen_recon | held_recon[index];
-      end
+  // Slice contexts, read at offsets 2 and 6 of a later block of the slice
+  always_ff @(posedge clk) begin
+    if (at[8]) begin
+      context_used[final_tag.slice_col] <= used_after;
+      context_full[final_tag.slice_col] <= full_after[loop.last_dpcm];
+      full_last <= full_after[loop.last_dpcm];
     end
   end
-
-  assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
-
-  always_comb begin
-    chosen_mode = ModeMid;
-    chosen_qp   = qp_max(depth10);
-    if (winner[CandTwo]) begin
-      chosen_mode = ModeTwo;
-      chosen_qp   = '0;
-    end else if (winner[CandXform]) begin
-      chosen_mode = ModeXform;
-      chosen_qp   = block_qp;
-    end else if (winner[CandDpcm]) begin
-      chosen_mode = ModeDpcm;
-      chosen_qp   = block_qp;
-    end else if (winner[CandBp]) begin
-      chosen_mode = ModeBp;
-      chosen_qp   = block_qp;
-    end
-  end
-
-  assign code_free     = !code.valid || code.ready;
-  assign release_block = rule_valid && code_free;
-  assign used_after    = used_before_q + BudgetW'(chosen_cost);
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
+  logic             code_push;
+  logic [CodeW-1:0] code_in;
+  logic [CodeW-1:0] code_out;
+
+  assign code_push = at[8];
+  assign code_in   = {final_tag, chosen_qp, chosen_cost, chosen_code};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH(CodeW),
+      .DEPTH(OUT_DEPTH)
+  ) u_code_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (code_push),
+      .in_ready (),
+      .in_data  (code_in),
+      .out_valid(code.valid),
+      .out_ready(code.ready),
+      .out_data (code_out),
+      .count    (out_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign {code.tag, code.qp, code.cost, code.code} = code_out;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      code.valid <= 1'b0;
-      rec.valid  <= 1'b0;
+      rec.valid <= 1'b0;
+      fb.valid  <= 1'b0;
     end else begin
-      if (release_block) begin
-        code.valid <= 1'b1;
-      end else if (code.ready) begin
-        code.valid <= 1'b0;
-      end
-      rec.valid <= release_block;
+      rec.valid <= at[8];
+      fb.valid  <= at[8];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (release_block) begin
-      code.tag  <= block_tag;
-      code.qp   <= chosen_qp;
-      code.cost <= chosen_cost;
-      code.code <= chosen_code;
-      rec.tag   <= block_tag;
-      rec.mode  <= chosen_mode;
-      rec.qp    <= chosen_qp;
-      rec.pix   <= chosen_recon;
+    if (at[8]) begin
+      rec.tag     <= final_tag;
+      rec.mode    <= chosen_mode;
+      rec.qp      <= chosen_qp;
+      rec.pix     <= chosen_recon;
+      fb.tag      <= final_tag;
+      fb.pix      <= chosen_recon;
+      fb.k        <= k_left;
+      fb.qp_ahead <= qp_after[loop.last_dpcm];
     end
   end
 

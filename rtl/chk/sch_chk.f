@@ -7,6 +7,7 @@ rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_decide_chk.sv
+rtl/chk/sch_ev_dpcm_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
@@ -22,6 +23,7 @@ rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_decide_bind.sv
+rtl/chk/sch_ev_dpcm_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
 rtl/chk/sch_fm_agent_bind.sv

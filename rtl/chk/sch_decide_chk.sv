@@ -1,62 +1,64 @@
 // =============================================================================
-// sch_decide_chk.sv : decision join, rule and budget checker
+// sch_decide_chk.sv : decision handshake, rule and rate control checker
 // =============================================================================
 
 module sch_decide_chk
   import sch_pkg::*;
+  import sch_pred_pkg::*;
 #(
-    parameter bit                  SCH_HAS_10BIT = 1'b1,
-    parameter bit                  SCH_HAS_BP    = 1'b1,
-    parameter logic [NumModes-1:0] CAND_PRESENT  = 5'b11111
+    parameter bit                  SCH_HAS_BP   = 1'b1,
+    parameter logic [NumModes-1:0] CAND_PRESENT = 5'b11111,
+    parameter int                  OUT_DEPTH    = 4
 ) (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      fmt_depth10,
-    input logic      [  BudgetW-1:0] fmt_budget,
-    input logic      [          7:0] fmt_reserve_f,
-    input logic      [          9:0] fmt_reserve_t,
-    input logic      [ NumModes-1:0] in_valid,
-    input logic      [ NumModes-1:0] in_ready,
-    input sch_tag_t                  in_tag         [NumModes],
-    input logic      [      QpW-1:0] in_qp          [NumModes],
-    input logic      [ NumModes-1:0] in_offered,
-    input logic      [    DistW-1:0] in_distortion  [NumModes],
-    input logic      [    CostW-1:0] in_cost        [NumModes],
-    input sch_code_t                 in_code        [NumModes],
-    input sch_blk_t                  in_recon       [NumModes],
-    input logic      [ NumModes-1:0] take,
-    input logic      [ NumModes-1:0] held,
-    input logic      [ NumModes-1:0] held_offered,
-    input sch_code_t                 held_code      [NumModes],
-    input logic                      launch,
-    input logic                      product_valid,
-    input logic                      rule_valid,
-    input logic                      qualifying,
-    input logic      [ NumModes-1:0] allowed,
-    input logic      [ NumModes-1:0] fits_budget,
-    input logic      [ NumModes-1:0] winner,
-    input logic                      release_block,
-    input logic      [SliceIdxW-1:0] block_slice,
-    input logic      [SliceColW-1:0] block_slice_col,
-    input logic      [BlockNumW-1:0] block_n,
-    input logic      [BlockNumW-1:0] block_nb,
-    input logic      [    CostW-1:0] chosen_cost,
-    input logic                      code_valid,
-    input logic                      code_ready,
-    input sch_tag_t                  code_tag,
-    input logic      [      QpW-1:0] code_qp,
-    input logic      [    CostW-1:0] code_cost,
-    input sch_code_t                 code_code,
-    input logic                      rec_valid,
-    input sch_tag_t                  rec_tag,
-    input sch_mode_e                 rec_mode,
-    input logic      [      QpW-1:0] rec_qp
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                depth10,
+    input logic      [            BudgetW-1:0] fmt_budget,
+    input logic      [                    7:0] fmt_reserve_f,
+    input logic      [                    9:0] fmt_reserve_t,
+    input logic      [                    3:0] fmt_bpp,
+    input sch_qpt_t  [     QpTableEntries-1:0] qpt,
+    input logic      [           NumModes-1:0] in_valid,
+    input logic      [           NumModes-1:0] in_ready,
+    input sch_tag_t                            in_tag       [NumModes],
+    input logic      [                QpW-1:0] in_qp        [NumModes],
+    input logic      [           NumModes-1:0] in_offered,
+    input sch_code_t                           in_code      [NumModes],
+    input logic      [              DistW-1:0] in_distortion[NumModes],
+    input logic      [              CostW-1:0] in_cost      [NumModes],
+    input sch_blk_t                            in_recon     [NumModes],
+    input logic                                launch,
+    input logic                                loop_held,
+    input sch_tag_t                            loop_tag,
+    input logic                                loop_done,
+    input logic                                last_dpcm,
+    input logic                                at4,
+    input logic                                at6,
+    input logic                                at8,
+    input logic      [           NumModes-1:0] other_win    [       2],
+    input logic      [              CostW-1:0] chosen_cost,
+    input sch_mode_e                           chosen_mode,
+    input logic      [$clog2(OUT_DEPTH+1)-1:0] out_count,
+    input logic                                code_valid,
+    input logic                                code_ready,
+    input sch_tag_t                            code_tag,
+    input logic      [                QpW-1:0] code_qp,
+    input logic      [              CostW-1:0] code_cost,
+    input sch_code_t                           code_code,
+    input logic                                rec_valid,
+    input sch_tag_t                            rec_tag,
+    input sch_mode_e                           rec_mode,
+    input logic      [                QpW-1:0] rec_qp,
+    input sch_blk_t                            rec_pix,
+    input logic                                fb_valid,
+    input sch_tag_t                            fb_tag,
+    input sch_blk_t                            fb_pix,
+    input logic      [                QpW-1:0] fb_qp_ahead
 );
 
   localparam int Cands = NumModes;
   localparam int CandMid = int'(ModeMid);
-  localparam int CandTwo = int'(ModeTwo);
-  localparam int CandBp = int'(ModeBp);
+  localparam int CandDpcm = int'(ModeDpcm);
   localparam int CandDataW = $bits(
       sch_tag_t
   ) + QpW + 1 + DistW + CostW + $bits(
@@ -66,15 +68,12 @@ module sch_decide_chk
   );
   localparam int CodeDataW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
 
-  logic depth10;
-  assign depth10 = SCH_HAS_10BIT && fmt_depth10;
-
   // ===========================================================================
   // Handshakes
   // ===========================================================================
 
   for (genvar index = 0; index < Cands; index++) begin : g_input
-    if (CAND_PRESENT[index]) begin : g_present
+    if (CAND_PRESENT[index] && index != CandDpcm) begin : g_present
       sch_hs_chk #(
           .WIDTH(CandDataW)
       ) u_hs_chk (
@@ -93,15 +92,10 @@ module sch_decide_chk
           })
       );
 
-      a_one_take_per_block :
-      assert property (@(posedge clk) disable iff (!rst_n) take[index] |-> !held[index])
-      else $error("%m: candidate %0d taken twice for one block", index);
-
-    end else begin : g_absent
-
-      a_absent_ready :
-      assert property (@(posedge clk) rst_n && $past(rst_n) |-> in_ready[index])
-      else $error("%m: absent candidate %0d not ready", index);
+      a_mode_of_slot :
+      assert property (@(posedge clk) disable iff (!rst_n) in_valid[index] && in_offered[index]
+          |-> in_code[index].mode == sch_mode_e'(index))
+      else $error("%m: candidate %0d offers mode %0d", index, in_code[index].mode);
     end
   end
 
@@ -119,155 +113,186 @@ module sch_decide_chk
   assert property (@(posedge clk) !rst_n |=> in_ready == '0)
   else $error("%m: candidate ready high in reset");
 
-  a_rec_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !rec_valid)
-  else $error("%m: rec valid high in reset");
+  a_outputs_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !rec_valid && !fb_valid)
+  else $error("%m: rec or feedback valid in reset");
 
   // ===========================================================================
-  // Join
+  // Launch and join
   // ===========================================================================
 
-  // Own copies of every present candidate's tag and QP, compared when the
-  // block launches
-  sch_tag_t           seen_tag[Cands];
-  logic     [QpW-1:0] seen_qp [Cands];
+  a_launch_held :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> loop_held)
+  else $error("%m: launch without a DPCM block");
+
+  a_launch_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |=> !launch [* 3])
+  else $error("%m: launches closer than four clocks");
+
+  a_dpcm_done :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_done == at6)
+  else $error("%m: DPCM result not at offset 6");
+
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) at8 |-> 32'(out_count) < OUT_DEPTH)
+  else $error("%m: code queue full at a push");
+
+  // Own record of the tags taken per candidate, matched at each launch
+  sch_tag_t taken_tags[Cands][$];
 
   always_ff @(posedge clk) begin
-    for (int index = 0; index < Cands; index++) begin
-      if (take[index]) begin
-        seen_tag[index] <= in_tag[index];
-        seen_qp[index]  <= in_qp[index];
+    if (!rst_n) begin
+      for (int index = 0; index < Cands; index++) begin
+        taken_tags[index].delete();
+      end
+    end else begin
+      for (int index = 0; index < Cands; index++) begin
+        if (CAND_PRESENT[index] && index != CandDpcm && in_valid[index] && in_ready[index]) begin
+          taken_tags[index].push_back(in_tag[index]);
+        end
+      end
+      if (launch) begin
+        for (int index = 0; index < Cands; index++) begin
+          if (CAND_PRESENT[index] && index != CandDpcm) begin
+            if (taken_tags[index].size() == 0) begin
+              $error("%m: launch before candidate %0d arrived", index);
+            end else begin
+              if (taken_tags[index][0] != taken_tags[CandMid][0]) begin
+                $error("%m: candidate %0d belongs to block %0d, midpoint to %0d", index,
+                       taken_tags[index][0].n, taken_tags[CandMid][0].n);
+              end
+            end
+          end
+        end
+        if (taken_tags[CandMid].size() != 0 && loop_tag != taken_tags[CandMid][0]) begin
+          $error("%m: DPCM block %0d of slice %0d launched with block %0d of slice %0d", loop_tag.n,
+                 loop_tag.slice, taken_tags[CandMid][0].n, taken_tags[CandMid][0].slice);
+        end
+        for (int index = 0; index < Cands; index++) begin
+          if (CAND_PRESENT[index] && index != CandDpcm && taken_tags[index].size() != 0) begin
+            void'(taken_tags[index].pop_front());
+          end
+        end
       end
     end
   end
-
-  for (genvar index = 0; index < Cands; index++) begin : g_join
-    if (CAND_PRESENT[index]) begin : g_present
-
-      a_same_tag :
-      assert property (@(posedge clk) disable iff (!rst_n) launch |->
-          seen_tag[index] == seen_tag[CandMid])
-      else $error("%m: candidate %0d tag differs from midpoint tag", index);
-
-      a_same_qp :
-      assert property (@(posedge clk) disable iff (!rst_n) launch |->
-          seen_qp[index] == seen_qp[CandMid])
-      else $error("%m: candidate %0d QP differs from midpoint QP", index);
-
-      a_mode_of_slot :
-      assert property (@(posedge clk) disable iff (!rst_n) launch && held_offered[index] |->
-          held_code[index].mode == sch_mode_e'(index))
-      else $error("%m: candidate %0d offers mode %0d", index, held_code[index].mode);
-    end
-  end
-
-  a_block_number :
-  assert property (@(posedge clk) disable iff (!rst_n) take[CandMid] |->
-      in_tag[CandMid].n < in_tag[CandMid].nb)
-  else $error("%m: block %0d of %0d", in_tag[CandMid].n, in_tag[CandMid].nb);
-
-  a_qp_range :
-  assert property (@(posedge clk) disable iff (!rst_n) take[CandMid] |-> in_qp[CandMid] <= qp_max(
-      depth10
-  ))
-  else $error("%m: QP %0d above QP_MAX", in_qp[CandMid]);
-
-  a_midpoint_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> held_offered[CandMid])
-  else $error("%m: midpoint not offered");
 
   // ===========================================================================
   // Rules
   // ===========================================================================
 
-  logic [Cands-1:0] rule_allowed;
+  for (genvar scenario = 0; scenario < 2; scenario++) begin : g_scenario
+    a_one_other :
+    assert property (@(posedge clk) disable iff (!rst_n) at4 |-> $onehot(other_win[scenario]))
+    else $error("%m: best non-DPCM candidates %b", other_win[scenario]);
 
-  always_ff @(posedge clk) begin
-    if (product_valid) begin
-      rule_allowed <= allowed;
-    end
+    a_no_dpcm_other :
+    assert property (@(posedge clk) disable iff (!rst_n) at4 |-> !other_win[scenario][CandDpcm])
+    else $error("%m: DPCM among the non-DPCM candidates");
   end
-
-  if (CAND_PRESENT[CandTwo]) begin : g_two_forced
-    a_two_fits :
-    assert property (@(posedge clk) disable iff (!rst_n) product_valid && qualifying |->
-        allowed[CandTwo])
-    else $error("%m: qualifying block, two-color not allowed");
-  end
-
-  a_midpoint_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) product_valid |-> fits_budget[CandMid])
-  else $error("%m: midpoint does not fit the budget");
-
-  a_midpoint_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) product_valid && !qualifying |->
-      allowed[CandMid])
-  else $error("%m: midpoint not allowed");
-
-  a_one_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) rule_valid |-> $onehot(winner))
-  else $error("%m: winner %b", winner);
-
-  a_winner_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) rule_valid |-> (winner & ~rule_allowed) == '0)
-  else $error("%m: winner %b outside the allowed set %b", winner, rule_allowed);
 
   if (!SCH_HAS_BP) begin : g_no_bp
     a_no_bp :
-    assert property (@(posedge clk) disable iff (!rst_n) rule_valid |-> !winner[CandBp])
+    assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_mode != ModeBp)
     else $error("%m: block prediction chosen in a build without it");
   end
 
-  // ===========================================================================
-  // Budget
-  // ===========================================================================
-
-  // Own running count of the bits of each slice column
-  longint used[MaxSlicesPerRow];
-  longint used_now;
-  longint limit_now;
-
-  always_comb begin
-    used_now = (block_n == '0) ? 0 : used[block_slice_col];
-    used_now = used_now + longint'(chosen_cost);
-    limit_now = longint'(fmt_budget) - longint'(fmt_reserve_t) -
-        longint'(fmt_reserve_f) * (longint'(block_nb) - longint'(block_n) - 1);
-  end
-
-  always_ff @(posedge clk) begin
-    if (release_block) begin
-      used[block_slice_col] <= used_now;
-    end
-  end
-
-  a_slice_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) release_block |-> used_now <= limit_now)
-  else $error("%m: slice %0d uses %0d bits, limit %0d", block_slice, used_now, limit_now);
-
-  a_slice_column :
-  assert property (@(posedge clk) disable iff (!rst_n) release_block |->
-      32'(block_slice_col) < MaxSlicesPerRow)
-  else $error("%m: slice column %0d", block_slice_col);
+  a_cost_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) at8 |->
+      chosen_mode inside {ModeMid, ModeTwo} ||
+      32'(chosen_cost) <= cost_cap(
+      rate_index(depth10, fmt_bpp)
+  ))
+  else $error("%m: adaptive block of %0d bits above the cost cap", chosen_cost);
 
   // ===========================================================================
   // Outputs
   // ===========================================================================
 
-  a_rec_with_code :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
-      code_valid && rec_tag == code_tag && rec_qp == code_qp && rec_mode == code_code.mode)
-  else $error("%m: rec pulse disagrees with the code output");
+  a_outputs_together :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == fb_valid &&
+      (!rec_valid || (rec_tag == fb_tag && rec_pix == fb_pix)))
+  else $error("%m: rec and feedback disagree");
 
-  a_rec_per_release :
-  assert property (@(posedge clk) disable iff (!rst_n) release_block |=> rec_valid)
-  else $error("%m: no rec pulse for a released block");
+  a_outputs_at_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) at8 |=> rec_valid)
+  else $error("%m: no feedback one clock after offset 8");
+
+  a_loop_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
+      last_dpcm == (rec_mode == ModeDpcm))
+  else $error("%m: loop decision differs from the block's mode");
 
   a_block_qp :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
       (rec_mode == ModeMid && rec_qp == qp_max(
       depth10
   )) || (rec_mode == ModeTwo && rec_qp == '0) ||
-      (rec_mode inside {ModeXform, ModeDpcm, ModeBp} && rec_qp == seen_qp[CandMid]))
+      (rec_mode inside {ModeXform, ModeDpcm, ModeBp} && rec_qp <= qp_max(
+      depth10
+  )))
   else $error("%m: block QP %0d for mode %0d", rec_qp, rec_mode);
+
+  // ===========================================================================
+  // Budget and rate control
+  // ===========================================================================
+
+  // Own bits used and fullness per slice column, from the released blocks
+  longint                 used      [MaxSlicesPerRow];
+  longint                 full      [MaxSlicesPerRow];
+  longint                 used_now;
+  longint                 full_now;
+  longint                 limit_now;
+  int                     qp_now;
+  logic   [SliceColW-1:0] col_now;
+  logic   [BlockNumW-1:0] n_now;
+  logic   [BlockNumW-1:0] nb_now;
+  logic   [    CostW-1:0] rec_cost;
+
+  always_ff @(posedge clk) begin
+    if (at8) begin
+      rec_cost <= chosen_cost;
+    end
+  end
+
+  always_comb begin
+    col_now = rec_tag.slice_col;
+    n_now = rec_tag.n;
+    nb_now = rec_tag.nb;
+    used_now = (n_now == '0) ? 0 : used[col_now];
+    used_now = used_now + longint'(rec_cost);
+    full_now = (n_now == '0) ? longint'(fmt_reserve_t) : full[col_now];
+    full_now = full_now + longint'(rec_cost) - 16 * longint'(fmt_bpp);
+    if (full_now < -32768) full_now = -32768;
+    if (full_now > 32767) full_now = 32767;
+    limit_now = longint'(fmt_budget) - longint'(fmt_reserve_t) -
+        longint'(fmt_reserve_f) * (longint'(nb_now) - longint'(n_now) - 1);
+    qp_now = 0;
+    for (int entry = 1; entry < QpTableEntries; entry++) begin
+      if (full_now >= longint'(qpt[entry].th)) qp_now = entry;
+    end
+    qp_now = int'(qpt[qp_now].qp);
+    if (qp_now > int'(qp_max(depth10))) qp_now = int'(qp_max(depth10));
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && rec_valid) begin
+      used[col_now] <= used_now;
+      full[col_now] <= full_now;
+    end
+  end
+
+  a_slice_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> used_now <= limit_now)
+  else $error("%m: slice %0d uses %0d bits, limit %0d", rec_tag.slice, used_now, limit_now);
+
+  a_qp_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> 32'(fb_qp_ahead) == qp_now)
+  else $error("%m: QP ahead %0d, own rate control gives %0d", fb_qp_ahead, qp_now);
+
+  a_slice_column :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
+      32'(rec_tag.slice_col) < MaxSlicesPerRow)
+  else $error("%m: slice column %0d", rec_tag.slice_col);
 
 endmodule

@@ -1,0 +1,484 @@
+// =============================================================================
+// sch_ev_dpcm.sv : in-loop DPCM candidate under two left hypotheses
+// =============================================================================
+
+module sch_ev_dpcm
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+#(
+    parameter bit SCH_HAS_10BIT = 1'b1,
+    parameter int QUEUE_DEPTH   = 4
+) (
+    input logic            clk,
+    input logic            rst_n,
+          sch_nbr_if.dst   nbr,
+          sch_cfg_if.dst   cfg,
+          sch_loop_if.dpcm loop
+);
+
+  // Hypothesis 0 (A) takes the DPCM reconstruction of the block to the left,
+  // hypothesis 1 (B) its best non-DPCM candidate.
+  localparam int Hyps = 2;
+  localparam int HypA = 0;
+  localparam int HypB = 1;
+  localparam int Comps = 3;
+  localparam int Stages = 6;
+  localparam int HeaderBits = 2;
+  localparam int SquareW = 2 * SmpW;
+
+  typedef struct packed {
+    sch_tag_t       tag;
+    sch_blk_t       pix;
+    logic [QpW-1:0] qp;
+    logic [2:0]     pred;
+    logic           above_valid;
+    sch_kctx_t      k;
+    sch_ycc_t [8:0] p1;
+  } entry_t;
+
+  function automatic logic [DistW-1:0] weighted_square(sch_smp_t error, int comp);
+    logic [SquareW-1:0] square;
+    square = SquareW'($signed(error) * $signed(error));
+    case (comp)
+      0:       return DistW'(square) * DistW'(12);
+      1:       return DistW'(square) * DistW'(2);
+      default: return DistW'(square) * DistW'(3);
+    endcase
+  endfunction
+
+  logic depth10;
+  assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
+
+  // ===========================================================================
+  // Block queue
+  // ===========================================================================
+
+  // Blocks wait here while the other evaluators work on them, because the
+  // loop starts a block only once all its other candidates are in.
+  entry_t entry_in;
+  entry_t head;
+  logic   queue_valid;
+
+  always_comb begin
+    entry_in.tag  = nbr.tag;
+    entry_in.pix  = nbr.pix;
+    entry_in.qp   = nbr.qp;
+    entry_in.pred = nbr.pred;
+    entry_in.above_valid = nbr.above_valid;
+    entry_in.k    = nbr.k;
+    for (int index = 0; index < 9; index++) begin
+      entry_in.p1[index] = nbr.above[1][NbrWinLeft-1+index];
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr.valid),
+      .in_ready (nbr.ready),
+      .in_data  (entry_in),
+      .out_valid(queue_valid),
+      .out_ready(loop.launch),
+      .out_data (head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign loop.held = queue_valid;
+  assign loop.tag  = head.tag;
+
+  // ===========================================================================
+  // Offsets
+  // ===========================================================================
+
+  logic [Stages-1:0] at;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      at <= '0;
+    end else begin
+      at <= {at[Stages-2:0], loop.launch};
+    end
+  end
+
+  // ===========================================================================
+  // Working copy of the block
+  // ===========================================================================
+
+  // Line 1 runs one clock behind line 0, so its half of the block moves to
+  // its own register while the next block loads the first.
+  sch_ycc_t  [       7:0] line0_src;
+  sch_ycc_t  [       7:0] line0_next_src;
+  sch_ycc_t  [       8:0] line0_p1;
+  logic      [       2:0] line0_pred;
+  logic      [ShiftW-1:0] line0_shift     [Comps];
+  sch_kctx_t              line0_k;
+  logic                   line0_seg_first;
+  logic                   line0_row0;
+
+  sch_ycc_t  [       7:0] line1_src;
+  logic      [       2:0] line1_pred;
+  logic      [ShiftW-1:0] line1_shift     [Comps];
+  sch_kctx_t              line1_k;
+  logic                   line1_seg_first;
+
+  always_ff @(posedge clk) begin
+    if (loop.launch) begin
+      line0_src       <= head.pix[7:0];
+      line0_next_src  <= head.pix[15:8];
+      line0_p1        <= head.p1;
+      line0_pred      <= head.pred;
+      line0_k         <= head.k;
+      line0_seg_first <= head.tag.seg_first;
+      line0_row0      <= !head.above_valid;
+      for (int comp = 0; comp < Comps; comp++) begin
+        line0_shift[comp] <= shift_of(comp, head.qp);
+      end
+    end
+    if (at[0]) begin
+      line1_src       <= line0_next_src;
+      line1_pred      <= line0_pred;
+      line1_shift     <= line0_shift;
+      line1_k         <= line0_k;
+      line1_seg_first <= line0_seg_first;
+    end
+  end
+
+  // ===========================================================================
+  // Step registers
+  // ===========================================================================
+
+  logic       line0_active;
+  logic [1:0] line0_step;
+  logic       line1_active;
+  logic [1:0] line1_step;
+
+  assign line0_active = |at[3:0];
+  assign line0_step   = at[1] ? 2'd1 : at[2] ? 2'd2 : at[3] ? 2'd3 : 2'd0;
+  assign line1_active = |at[4:1];
+  assign line1_step   = at[2] ? 2'd1 : at[3] ? 2'd2 : at[4] ? 2'd3 : 2'd0;
+
+  // Two columns per line and clock, per hypothesis and component
+  sch_smp_t                step0_rec       [ Hyps] [Comps] [2];
+  sch_level_t              step0_level     [ Hyps] [Comps] [2];
+  sch_smp_t                step0_upleft    [ Hyps] [Comps];
+  sch_smp_t                step0_src       [Comps] [    2];
+  logic       [       1:0] step0_index;
+  logic       [    KW-1:0] step0_k         [Comps];
+  logic       [ShiftW-1:0] step0_shift     [Comps];
+  logic                    step0_seg_first;
+
+  sch_smp_t                step1_rec       [ Hyps] [Comps] [2];
+  sch_level_t              step1_level     [ Hyps] [Comps] [2];
+  sch_smp_t                step1_src       [Comps] [    2];
+  logic       [       1:0] step1_index;
+  logic       [    KW-1:0] step1_k         [Comps];
+  logic       [ShiftW-1:0] step1_shift     [Comps];
+  logic                    step1_seg_first;
+  logic       [       2:0] step1_pred;
+  sch_kctx_t               step1_kctx;
+
+  // ===========================================================================
+  // Left neighbours
+  // ===========================================================================
+
+  // The block before finishes line 0 at its offset 3 and line 1 at offset 4.
+  // When the next block starts right behind it the choice between its two
+  // hypotheses is made on the way in, otherwise from the held copy.
+  sch_smp_t                real0           [Comps];
+  sch_smp_t                real1           [Comps];
+  sch_smp_t                other0          [Comps];
+  sch_smp_t                other1          [Comps];
+  sch_smp_t                real0_next      [Comps];
+  sch_smp_t                real1_next      [Comps];
+  sch_smp_t                other0_next     [Comps];
+  sch_smp_t                other1_next     [Comps];
+  sch_smp_t                left0           [ Hyps] [Comps];
+  sch_smp_t                left1           [ Hyps] [Comps];
+
+  always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      real0_next[comp]  = loop.last_dpcm ? step0_rec[HypA][comp][1] : step0_rec[HypB][comp][1];
+      real1_next[comp]  = loop.last_dpcm ? step1_rec[HypA][comp][1] : step1_rec[HypB][comp][1];
+      other0_next[comp] = get_comp(loop.w_left[loop.last_dpcm][0], comp);
+      other1_next[comp] = get_comp(loop.w_left[loop.last_dpcm][1], comp);
+
+      left0[HypA][comp] = at[4] ? real0_next[comp] : real0[comp];
+      left0[HypB][comp] = at[4] ? other0_next[comp] : other0[comp];
+      left1[HypA][comp] = at[5] ? real1_next[comp] : real1[comp];
+      left1[HypB][comp] = other1[comp];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (at[4]) begin
+      real0  <= real0_next;
+      other0 <= other0_next;
+      other1 <= other1_next;
+    end
+    if (at[5]) begin
+      real1 <= real1_next;
+    end
+  end
+
+  // ===========================================================================
+  // Line 0 steps
+  // ===========================================================================
+
+  sch_smp_t   rec0_next  [Hyps][Comps] [2];
+  sch_level_t level0_next[Hyps][Comps] [2];
+  sch_smp_t   upleft_next[Hyps][Comps];
+
+  always_comb begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        sch_smp_t a, b, c, b_odd, c_odd, pred_even, pred_odd;
+
+        b     = line0_row0 ? comp_mid(comp, depth10) : get_comp(line0_p1[2*line0_step+1], comp);
+        b_odd = line0_row0 ? comp_mid(comp, depth10) : get_comp(line0_p1[2*line0_step+2], comp);
+        c     = line0_row0 ? b : get_comp(line0_p1[2*line0_step], comp);
+        c_odd = line0_row0 ? b_odd : b;
+
+        if (line0_step == '0) begin
+          a = line0_seg_first ? b : left0[hyp][comp];
+          c = line0_seg_first ? b : c;
+          upleft_next[hyp][comp] = a;
+        end else begin
+          a = step0_rec[hyp][comp][1];
+          upleft_next[hyp][comp] = step0_rec[hyp][comp][1];
+        end
+
+        pred_even = dpcm_predict(line0_pred, a, b, c, comp, depth10);
+        level0_next[hyp][comp][0] =
+            quant_pow2(get_comp(line0_src[2*line0_step], comp) - pred_even, line0_shift[comp]);
+        rec0_next[hyp][comp][0] =
+            recon_pow2(pred_even, level0_next[hyp][comp][0], line0_shift[comp], comp, depth10);
+
+        pred_odd = dpcm_predict(line0_pred, rec0_next[hyp][comp][0], b_odd, c_odd, comp, depth10);
+        level0_next[hyp][comp][1] =
+            quant_pow2(get_comp(line0_src[2*line0_step+1], comp) - pred_odd, line0_shift[comp]);
+        rec0_next[hyp][comp][1] =
+            recon_pow2(pred_odd, level0_next[hyp][comp][1], line0_shift[comp], comp, depth10);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line0_active) begin
+      step0_rec    <= rec0_next;
+      step0_level  <= level0_next;
+      step0_upleft <= upleft_next;
+      for (int comp = 0; comp < Comps; comp++) begin
+        step0_src[comp][0] <= get_comp(line0_src[2*line0_step], comp);
+        step0_src[comp][1] <= get_comp(line0_src[2*line0_step+1], comp);
+        step0_k[comp]      <= line0_k[comp][line0_step[1]];
+      end
+      step0_index     <= line0_step;
+      step0_shift     <= line0_shift;
+      step0_seg_first <= line0_seg_first;
+    end
+  end
+
+  // ===========================================================================
+  // Line 1 steps
+  // ===========================================================================
+
+  // The upper neighbours are line 0 of the same hypothesis, one step ahead.
+  sch_smp_t   rec1_next  [Hyps][Comps][2];
+  sch_level_t level1_next[Hyps][Comps][2];
+
+  always_comb begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        sch_smp_t a, b, c, pred_even, pred_odd;
+
+        b = step0_rec[hyp][comp][0];
+        c = step0_upleft[hyp][comp];
+        if (line1_step == '0) begin
+          a = line1_seg_first ? b : left1[hyp][comp];
+          c = line1_seg_first ? b : c;
+        end else begin
+          a = step1_rec[hyp][comp][1];
+        end
+
+        pred_even = dpcm_predict(line1_pred, a, b, c, comp, depth10);
+        level1_next[hyp][comp][0] =
+            quant_pow2(get_comp(line1_src[2*line1_step], comp) - pred_even, line1_shift[comp]);
+        rec1_next[hyp][comp][0] =
+            recon_pow2(pred_even, level1_next[hyp][comp][0], line1_shift[comp], comp, depth10);
+
+        pred_odd = dpcm_predict(line1_pred, rec1_next[hyp][comp][0], step0_rec[hyp][comp][1], b,
+                                comp, depth10);
+        level1_next[hyp][comp][1] =
+            quant_pow2(get_comp(line1_src[2*line1_step+1], comp) - pred_odd, line1_shift[comp]);
+        rec1_next[hyp][comp][1] =
+            recon_pow2(pred_odd, level1_next[hyp][comp][1], line1_shift[comp], comp, depth10);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line1_active) begin
+      step1_rec   <= rec1_next;
+      step1_level <= level1_next;
+      for (int comp = 0; comp < Comps; comp++) begin
+        step1_src[comp][0] <= get_comp(line1_src[2*line1_step], comp);
+        step1_src[comp][1] <= get_comp(line1_src[2*line1_step+1], comp);
+        step1_k[comp]      <= line1_k[comp][2+int'(line1_step[1])];
+      end
+      step1_index     <= line1_step;
+      step1_shift     <= line1_shift;
+      step1_seg_first <= line1_seg_first;
+      step1_pred      <= line1_pred;
+      step1_kctx      <= line1_k;
+    end
+  end
+
+  // ===========================================================================
+  // Lengths and distortion
+  // ===========================================================================
+
+  // Each step is measured in the clock after it. Line 0 is measured at
+  // offsets 1 to 4 and line 1 at offsets 2 to 5.
+  sch_val_t                 mapped   [Hyps] [Comps] [BlockPixels];
+  sch_smp_t                 rec_all  [Hyps] [Comps] [BlockPixels];
+  logic     [GroupLenW-1:0] group_len[Hyps] [Comps] [          4];
+  logic     [    CostW-1:0] cost0    [Hyps];
+  logic     [    CostW-1:0] cost1    [Hyps];
+  logic     [    DistW-1:0] dist0    [Hyps];
+  logic     [    DistW-1:0] dist1    [Hyps];
+
+  sch_val_t                 map0_now [Hyps] [Comps] [          2];
+  sch_val_t                 map1_now [Hyps] [Comps] [          2];
+  logic     [GroupLenW-1:0] len0_now [Hyps] [Comps];
+  logic     [GroupLenW-1:0] len1_now [Hyps] [Comps];
+  logic     [    CostW-1:0] cost0_now[Hyps];
+  logic     [    CostW-1:0] cost1_now[Hyps];
+  logic     [    DistW-1:0] dist0_now[Hyps];
+  logic     [    DistW-1:0] dist1_now[Hyps];
+
+  always_comb begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      cost0_now[hyp] = '0;
+      cost1_now[hyp] = '0;
+      dist0_now[hyp] = '0;
+      dist1_now[hyp] = '0;
+      for (int comp = 0; comp < Comps; comp++) begin
+        len0_now[hyp][comp] = '0;
+        len1_now[hyp][comp] = '0;
+        for (int column = 0; column < 2; column++) begin
+          map0_now[hyp][comp][column] = map_signed(step0_level[hyp][comp][column]);
+          map1_now[hyp][comp][column] = map_signed(step1_level[hyp][comp][column]);
+          len0_now[hyp][comp] = len0_now[hyp][comp] +
+              GroupLenW'(gr_length(map0_now[hyp][comp][column], step0_k[comp], depth10));
+          len1_now[hyp][comp] = len1_now[hyp][comp] +
+              GroupLenW'(gr_length(map1_now[hyp][comp][column], step1_k[comp], depth10));
+          dist0_now[hyp] = dist0_now[hyp] +
+              weighted_square(step0_src[comp][column] - step0_rec[hyp][comp][column], comp);
+          dist1_now[hyp] = dist1_now[hyp] +
+              weighted_square(step1_src[comp][column] - step1_rec[hyp][comp][column], comp);
+        end
+        cost0_now[hyp] = cost0_now[hyp] + CostW'(len0_now[hyp][comp]);
+        cost1_now[hyp] = cost1_now[hyp] + CostW'(len1_now[hyp][comp]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|at[4:1]) begin
+      for (int hyp = 0; hyp < Hyps; hyp++) begin
+        cost0[hyp] <= (step0_index == '0) ? cost0_now[hyp] : cost0[hyp] + cost0_now[hyp];
+        dist0[hyp] <= (step0_index == '0) ? dist0_now[hyp] : dist0[hyp] + dist0_now[hyp];
+        for (int comp = 0; comp < Comps; comp++) begin
+          group_len[hyp][comp][int'(step0_index[1])] <= step0_index[0] ?
+              group_len[hyp][comp][int'(step0_index[1])] + len0_now[hyp][comp] :
+              len0_now[hyp][comp];
+          for (int column = 0; column < 2; column++) begin
+            mapped[hyp][comp][2*step0_index+column]  <= map0_now[hyp][comp][column];
+            rec_all[hyp][comp][2*step0_index+column] <= step0_rec[hyp][comp][column];
+          end
+        end
+      end
+    end
+    if (|at[5:2]) begin
+      for (int hyp = 0; hyp < Hyps; hyp++) begin
+        cost1[hyp] <= (step1_index == '0) ? cost1_now[hyp] : cost1[hyp] + cost1_now[hyp];
+        dist1[hyp] <= (step1_index == '0) ? dist1_now[hyp] : dist1[hyp] + dist1_now[hyp];
+        for (int comp = 0; comp < Comps; comp++) begin
+          group_len[hyp][comp][2+int'(step1_index[1])] <= step1_index[0] ?
+              group_len[hyp][comp][2+int'(step1_index[1])] + len1_now[hyp][comp] :
+              len1_now[hyp][comp];
+          for (int column = 0; column < 2; column++) begin
+            mapped[hyp][comp][8+2*step1_index+column]  <= map1_now[hyp][comp][column];
+            rec_all[hyp][comp][8+2*step1_index+column] <= step1_rec[hyp][comp][column];
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Result
+  // ===========================================================================
+
+  // At offset 5 the last two columns of line 1 are still in the step
+  // register, and the decision of the block before picks the hypothesis.
+  logic     chosen;
+  sch_blk_t recon_now;
+
+  assign chosen = loop.last_dpcm ? 1'(HypA) : 1'(HypB);
+
+  always_comb begin
+    recon_now = '0;
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int pixel = 0; pixel < BlockPixels - 2; pixel++) begin
+        recon_now[pixel] = set_comp(recon_now[pixel], comp, rec_all[chosen][comp][pixel]);
+      end
+      recon_now[14] = set_comp(recon_now[14], comp, step1_rec[chosen][comp][0]);
+      recon_now[15] = set_comp(recon_now[15], comp, step1_rec[chosen][comp][1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop.done <= 1'b0;
+    end else begin
+      loop.done <= at[5];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (at[5]) begin
+      loop.cost         <= CostW'(HeaderBits) + cost0[chosen] + cost1[chosen] + cost1_now[chosen];
+      loop.distortion   <= dist0[chosen] + dist1[chosen] + dist1_now[chosen];
+
+      loop.code.mode    <= ModeDpcm;
+      loop.code.two     <= 1'b0;
+      loop.code.map     <= '0;
+      loop.code.offset  <= '0;
+      loop.code.pred    <= step1_pred;
+      loop.code.hdr_len <= HdrLenW'(HeaderBits);
+      for (int comp = 0; comp < Comps; comp++) begin
+        for (int pixel = 0; pixel < BlockPixels - 2; pixel++) begin
+          loop.code.comp[comp].val[pixel] <= mapped[chosen][comp][pixel];
+        end
+        loop.code.comp[comp].val[14] <= map1_now[chosen][comp][0];
+        loop.code.comp[comp].val[15] <= map1_now[chosen][comp][1];
+        loop.code.comp[comp].k <= step1_kctx[comp];
+        loop.code.comp[comp].len[0] <= group_len[chosen][comp][0];
+        loop.code.comp[comp].len[1] <= group_len[chosen][comp][1];
+        loop.code.comp[comp].len[2] <= group_len[chosen][comp][2];
+        loop.code.comp[comp].len[3] <= group_len[chosen][comp][3] + len1_now[chosen][comp];
+      end
+
+      for (int pixel = 0; pixel < BlockPixels; pixel++) begin
+        loop.recon[pixel] <= recon_now[pixel];
+      end
+    end
+  end
+
+endmodule
