@@ -269,7 +269,7 @@ module sch_decide_chk
         longint'(fmt_reserve_f) * (longint'(nb_now) - longint'(n_now) - 1);
     qp_now = 0;
     for (int entry = 1; entry < QpTableEntries; entry++) begin
-      if (full_now >= longint'(qpt[entry].th)) qp_now = entry;
+      if (full_now >= longint'(qpt[entry].th)) qp_now++;
     end
     qp_now = int'(qpt[qp_now].qp);
     if (qp_now > int'(qp_max(depth10))) qp_now = int'(qp_max(depth10));

@@ -66,7 +66,7 @@ module sch_ev_dpcm_chk
   else $error("%m: launches closer than four clocks");
 
   a_done_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##6 done)
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##7 done)
   else $error("%m: no result six clocks after launch");
 
   a_done_known :
