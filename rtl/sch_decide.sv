@@ -36,7 +36,7 @@ module sch_decide
   localparam int WeightW = DistW + 5;
   localparam int RoomW = BudgetW + 3;
   localparam int FullW = ThW;
-  localparam int Contexts = MaxSlicesPerRow;
+  localparam int Contexts = 2 ** SliceColW;
   localparam int CodeW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
   localparam int CountW = $clog2(OUT_DEPTH + 1);
 
