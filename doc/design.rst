@@ -38,8 +38,11 @@ Ingest          ``sch_ingest``,                     Input framing and repair, fr
                 ``sch_ingest_pkg``
 Evaluator       ``sch_ev_mp``                       Midpoint and flat or two-color candidates
                                                     with their distortion
-Decision        ``sch_decide``                      Join of the candidates, budget rule,
-                                                    Lagrangian choice, bits used per slice
+DPCM evaluator  ``sch_ev_dpcm``                     In-loop DPCM under both left-neighbour
+                                                    hypotheses, with cost and distortion
+Decision        ``sch_decide``                      Join of the candidates, decision rules and
+                                                    cost cap, Lagrangian choice, rate control,
+                                                    block feedback
 Coder           ``sch_ent_enc``                     Block code to one header chunk and four
                                                     groups per component, as four steps
 Mux             ``sch_mux``, ``sch_mux_slots``,     Encoder slot model, 48-bit word funnels,
@@ -90,6 +93,9 @@ Interface         From              To              Transfer unit and rate
 ``sch_cand_if``   evaluators        decision        One candidate per block and mode
                                                     (offered flag, distortion, cost, code,
                                                     reconstruction)
+``sch_loop_if``   decision and      each other      Launch, decision of the block before and
+                  DPCM evaluator                    left neighbours, DPCM result at a fixed
+                                                    offset, no handshake (section 11)
 ``sch_code_if``   decision          coder           One chosen code per block, with QP and
                                                     cost
 ``sch_rec_if``    decision,         not connected   One reconstructed block per pulse, with
@@ -118,8 +124,9 @@ Both pipelines run at four pixels per clock. The encoder works at one block
 per four clocks. The ring of the ingest alternates write and read slots, and
 the block reader sends the two words of a block on consecutive read slots.
 The evaluator keeps a block four clocks in its input register and sums the
-distortion of one group of four pixels a clock. The decision takes a block
-through its join, multiply and rule stages in four clocks. The coder turns a
+distortion of one group of four pixels a clock. The DPCM evaluator and the
+decision launch a block every four clocks and take it through a fixed
+schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
 packing stage. The mux takes one step a clock, and the agent moves one beat
 a clock on each AXI data channel.
@@ -151,8 +158,8 @@ cleared at frame start.
 ===========================  ========================================  ======================
 Unit                         Kept per slice column                     Storage
 ===========================  ========================================  ======================
-Decision                     Bits used so far in the slice (26 bits)   ``sch_ram_sp``, 32
-                                                                       words, in flops
+Decision                     Bits used so far in the slice (26 bits)   Flops, 32 entries
+                             and fullness (16 bits)
 Mux slot model               Fill count of each substream, next slot,  Flops, 30 entries
                              room left in the budget
 Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Flops, 30 entries each
@@ -167,9 +174,10 @@ Parser demux                 Slot grant of the next step, header and   Flops, 30
 Parser read buffer           Read window of the slice column           RAM (section 5)
 ===========================  ========================================  ======================
 
-The decision reads its context in the multiply stage and writes it back on
-release, so the next block of the same slice, which launches at least one
-clock later, reads the updated count.
+The decision writes its context at offset 8 of a block and reads it at
+offsets 2 and 6 of a later block of the same slice. When the block before
+belongs to the same slice, the values come from that block's own registers
+instead (section 11.3).
 
 5 RAMs
 ======
@@ -184,7 +192,6 @@ listed in the following table.
 Store           Unit        Words x width  Macros
 ==============  ==========  =============  ==============================
 Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Slice contexts  decision    32 x 26        none, 832 bits in flops
 Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 ==============  ==========  =============  ==============================
@@ -401,22 +408,147 @@ block-prediction candidate, and reconstruction gives a block-prediction block
 the midpoints and pulses ``bp_unsupported``. The parser parses block-prediction blocks alike in
 every build. Both parameters can be read in the ``BUILD`` register.
 
-11 Not Built Yet
+11 Mode Decision Loop
+=====================
+
+11.1 Schedule
+-------------
+
+The DPCM evaluator and the decision run every block through one fixed
+schedule. The decision launches a block when the non-DPCM candidates of the
+block are held in its banks, the evaluator holds the block's neighbourhood,
+the code queue has room for the block and every block still in flight, and
+the last launch is at least four clocks old. Offsets count from the clock
+after the launch. A launched block never stalls, so every value of a block is
+found at a fixed offset. A register loaded at offset k holds the block's value
+from offset k + 1 to k + 4 at least, and holds it until the next block's
+offset k. The steps of both units are listed in the following table.
+
+======  ==========================================  ==========================================
+Offset  DPCM evaluator                              Decision
+======  ==========================================  ==========================================
+-1      Queue head moves to the line 0 registers    Launch, tag, QPrc and lambda from the
+                                                    midpoint bank
+0       Line 0, columns 0 and 1                     lambda R per candidate, R_f (NB - n - 1),
+                                                    rule 1, cost cap and build
+1       Line 0, columns 2 and 3; line 1, columns    J = 16 D + lambda R per candidate,
+        0 and 1                                     B - T - R_f (NB - n - 1)
+2       Line 0, columns 4 and 5; line 1, columns    Order of every pair of candidates by J and
+        2 and 3                                     tie order; U and room for both choices
+                                                    of the block before
+3       Line 0, columns 6 and 7; line 1, columns    Best non-DPCM candidate W for both choices,
+        4 and 5                                     column 7 of each to the evaluator
+4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
+                                                    the room; candidate banks freed
+5       Lengths and distortion of the last          None
+        columns, hypothesis of the block selected
+6       Result held for the decision                lambda R of DPCM, rules 1 and 2 and cost
+                                                    cap of DPCM, fullness for both choices
+7       None                                        DPCM against W, decision registered; QPT
+                                                    of both fullness values
+8       None                                        Code queue push, slice contexts written
+9       None                                        ``rec`` and ``fb`` pulses
+======  ==========================================  ==========================================
+
+At full rate the next block launches at offset 3, so its offset 0 is offset 4
+of the block before. The evaluator holds up to four blocks in its queue,
+because it takes a block together with the other evaluators and starts it
+only once their candidates are in, up to 12 clocks later. Each non-DPCM
+candidate has two banks, used by alternate blocks, and the code queue holds
+four blocks. The feedback pulse of a block comes at most 12 clocks after the
+arrival of its last non-DPCM candidate, unless the block before leaves later
+than eight clocks after that arrival, and then four clocks after the pulse of
+the block before. A full code queue delays the launch.
+
+11.2 Left-Neighbour Hypotheses
+------------------------------
+
+The left neighbour of a DPCM block is column 7 of the block before it in
+coding order, except at a segment start, where the substitutes of the slice
+format specification apply. That column is known only once the block before
+is decided, so the evaluator runs every block under two hypotheses side by
+side. Hypothesis A takes the DPCM reconstruction of the block before.
+Hypothesis B takes the best non-DPCM candidate W of the block before, chosen
+by the decision rules and tie order with DPCM left out. Each hypothesis
+computes three components, two lines and two columns per clock, so 24
+quantize-reconstruct steps run in parallel with at most two chained per line.
+Line 1 runs one clock behind line 0, because its upper neighbours are the
+line 0 samples of the same hypothesis.
+
+Launches are at least four clocks apart and a decision is registered at
+offset 7, so the decision of block N - 1 is known at offset 4 of block N, and
+the latest decision is still that of block N - 1 at offset 5. At offset 4 the
+evaluator takes line 0, column 7 of the hypothesis that holds for block N (A
+when block N - 1 chose DPCM) as the left neighbour of hypothesis A of block
+N + 1. It takes column 7 of the matching W of block N as the left neighbour
+of hypothesis B. Line 1, column 7 follows at offset 5 in the same way. When
+block N + 1 starts right behind block N, the selection is a 2:1 multiplexer
+in front of its first step, otherwise held copies are used. The same choice
+selects the cost, distortion, code and reconstruction of DPCM at offset 5.
+
+The loop from a decision through the last reconstructed column to the next
+decision therefore closes in four clocks per block: the decision of block
+N - 1 at offset 7 of that block chooses the left neighbours of block N + 1 at
+its offset 0 and the DPCM result of block N at offset 5, and block N is
+decided at its own offset 7.
+
+11.3 Budget and Fullness
+------------------------
+
+Rule 2 of the decision depends on U, the bits used before the block, and so
+on the cost chosen for the block before. When both blocks belong to one
+slice, that cost is known at offset 7 of the block before, which can be
+offset 3 of the block. The decision therefore forms U and the room of rule 2
+at offset 2 for both possible costs of the block before (its DPCM cost or the
+cost of its W), forms W for both rooms at offset 3, and selects with the
+decision of the block before at offset 4. When the block before belongs to
+another slice, U is read from the slice context, and both rooms are the same.
+A first block of a slice starts from U = 0 and F = T.
+
+The fullness F_n is formed at offset 6 for both possible costs of the block
+itself, and QPT of both is taken at offset 7. The decision selects F_n and
+``qp_ahead`` at offset 8 and writes U and F of the slice column. The cost cap
+of the format allows a transform, DPCM or block-prediction candidate only
+when its cost is at most ``cost_cap`` of the rate. It is applied with rule 1
+to the non-DPCM candidates at offset 0 and to DPCM at offset 6.
+
+11.4 Timing
+-----------
+
+The longest path of the evaluator runs at offset 0. It passes the hold
+multiplexer and the hypothesis multiplexer of the left neighbour, then two
+chained prediction, quantization and reconstruction steps. Lengths and
+squared errors of a step are formed in the clock after it. The lambda
+products are registered on their own at offsets 0 and 6, and every J
+comparison reads registered operands.
+
+The figures measured by the unit tests are given in the following table.
+
+==================================  ==============  ======================
+Figure                              Result          Measured by
+==================================  ==============  ======================
+Clocks per block at full rate       4 (target 4)    ``make run-loop_rate``
+Feedback after the last candidate   at most 11      ``make run-loop_rate``
+                                    (target 12)
+==================================  ==============  ======================
+
+12 Not Built Yet
 ================
 
 The parts listed below are missing. Their interfaces are already in place, so
 they can be added without changing the units around them.
 
-* Transform, DPCM and block-prediction evaluators. Their ``sch_cand_if``
-  instances are tied off in ``sch_top`` with valid low, and the decision's
-  ``CAND_PRESENT`` parameter (``5'b11000``) marks them absent, so their join
-  slots count as held with nothing offered. The coder already codes the
-  headers and groups of all five modes, and the parser parses them.
-* Neighbourhood store and k context. The decision and reconstruction drive
-  ``sch_rec_if`` with every reconstructed block, its mode and QP, and nothing
-  receives it yet. The coder codes the k that each group carries in its code,
-  and the parser reads every Golomb-Rice group with the default k for
+* Transform and block-prediction evaluators. Their ``sch_cand_if`` instances
+  are tied off in ``sch_top`` with valid low, and the decision's
+  ``CAND_PRESENT`` parameter (``5'b11010``) marks them absent, so their banks
+  count as filled with nothing offered. The coder already codes the headers
+  and groups of all five modes, and the parser parses them.
+* Neighbourhood store and k context. The decision drives ``sch_fb_if`` with
+  every decided block, the k it leaves in its column and the QP of block
+  n + 8, and the decision and reconstruction drive ``sch_rec_if``. Nothing
+  receives them yet. The coder codes the k that each group carries in its
+  code, and the parser reads every Golomb-Rice group with the default k for
   QP_INIT.
-* Rate control. The ingest hands QP_INIT to every block as its QP, and the
-  block cost travels on ``sch_code_if`` and ``sch_dblk_if`` without being
-  used.
+* Rate control in the decoder. The ingest hands QP_INIT to every block as its
+  QP until the neighbourhood store returns the decision's ``qp_ahead``, and
+  the parser does not yet repeat the rate control from the block costs.
