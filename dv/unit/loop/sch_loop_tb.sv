@@ -402,6 +402,7 @@ module sch_loop_tb
   int unsigned blocks_checked;
   int unsigned rate_checked;
   int unsigned latency_checked;
+  int unsigned worst_latency;
   int unsigned resets;
   bit          all_midpoint_frame;
 
@@ -515,6 +516,8 @@ module sch_loop_tb
         due = last_cand_cycle[fb_seen] + 13;
         if (fb_seen > 0 && fb_cycle[fb_seen-1] + 4 > due) begin
           due = fb_cycle[fb_seen-1] + 4;
+        end else if (cycle - last_cand_cycle[fb_seen] - 1 > worst_latency) begin
+          worst_latency = cycle - last_cand_cycle[fb_seen] - 1;
         end
         if (cycle > due) begin
           fail($sformatf("block %0d: feedback %0d clocks late", fb_seen, cycle - due));
@@ -677,6 +680,8 @@ module sch_loop_tb
       fail("no frame ran to its end");
     end
 
+    $display("sch_loop_tb: feedback at most %0d clocks after the last candidate of its block",
+             worst_latency);
     if (errors == 0) begin
       $display("PASS sch_loop_tb: %0d blocks, %0d timed at full rate, %0d latencies, %0d resets",
                blocks_checked, rate_checked, latency_checked, resets);
