@@ -4,6 +4,7 @@
 
 module sch_decide_tb
   import sch_pkg::*;
+  import sch_pred_pkg::*;
 #(
     parameter bit                  SCH_HAS_10BIT = 1'b1,
     parameter bit                  SCH_HAS_BP    = 1'b1,
@@ -54,6 +55,14 @@ module sch_decide_tb
       .clk  (clk),
       .rst_n(rst_n)
   );
+  sch_loop_if loop (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_fb_if fb (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
 
   sch_decide #(
       .SCH_HAS_10BIT(SCH_HAS_10BIT),
@@ -63,13 +72,14 @@ module sch_decide_tb
       .clk  (clk),
       .rst_n(rst_n),
       .xform(cand[CandXform]),
-      .dpcm (cand[CandDpcm]),
       .bp   (cand[CandBp]),
       .mid  (cand[CandMid]),
       .two  (cand[CandTwo]),
+      .loop (loop),
       .cfg  (cfg),
       .code (code),
-      .rec  (rec)
+      .rec  (rec),
+      .fb   (fb)
   );
 
   // ===========================================================================
@@ -122,6 +132,62 @@ module sch_decide_tb
   end
 
   // ===========================================================================
+  // DPCM responder
+  // ===========================================================================
+
+  // Stands in for the DPCM evaluator: it queues the DPCM candidates of the
+  // blocks in order and answers each launch at offset 6 with the next one.
+  typedef struct {
+    cand_item_t  item;
+    int unsigned due;
+  } answer_t;
+
+  cand_item_t dpcm_queue  [$];
+  answer_t    dpcm_answers[$];
+  logic       dpcm_ready;
+
+  assign cand[CandDpcm].ready = dpcm_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dpcm_queue.delete();
+      dpcm_answers.delete();
+      dpcm_ready <= 1'b0;
+      loop.held  <= 1'b0;
+      loop.done  <= 1'b0;
+    end else begin
+      if (cand[CandDpcm].valid && dpcm_ready) begin
+        dpcm_queue.push_back(drive_item[CandDpcm]);
+      end
+      if (loop.launch) begin
+        answer_t answer;
+        if (dpcm_queue.size() == 0) begin
+          fail("launch without a DPCM candidate");
+        end else begin
+          answer.item = dpcm_queue.pop_front();
+          answer.due  = cycle + 6;
+          dpcm_answers.push_back(answer);
+        end
+      end
+      loop.done <= 1'b0;
+      if (dpcm_answers.size() != 0 && dpcm_answers[0].due == cycle) begin
+        answer_t answer;
+        answer = dpcm_answers.pop_front();
+        loop.done       <= 1'b1;
+        loop.cost       <= answer.item.offered ? answer.item.cost : CostW'(CostMax);
+        loop.distortion <= answer.item.distortion;
+        loop.code       <= answer.item.code;
+        loop.recon      <= answer.item.recon;
+      end
+      dpcm_ready <= 1'b1;
+      loop.held  <= dpcm_queue.size() != 0;
+      if (dpcm_queue.size() != 0) begin
+        loop.tag <= dpcm_queue[0].tag;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Reference state
   // ===========================================================================
 
@@ -134,9 +200,19 @@ module sch_decide_tb
     sch_blk_t pix;
   } expect_t;
 
+  typedef struct {
+    sch_tag_t       tag;
+    sch_blk_t       pix;
+    sch_kctx_t      k;
+    logic [QpW-1:0] qp_ahead;
+  } feedback_t;
+
   cand_item_t  source_queue          [          Cands] [    $];
   expect_t     expected_code         [              $];
   expect_t     expected_rec          [              $];
+  feedback_t   expected_fb           [              $];
+  longint      full_reference        [MaxSlicesPerRow];
+  sch_qpt_t    qp_table              [ QpTableEntries];
   sch_tag_t    frame_plan            [              $];
 
   longint      used_reference        [MaxSlicesPerRow];
@@ -152,6 +228,7 @@ module sch_decide_tb
   int unsigned errors = 0;
   int unsigned checked = 0;
   int unsigned rec_checked = 0;
+  int unsigned fb_checked = 0;
   int unsigned resets = 0;
   int unsigned first_accesses = 0;
   int unsigned stall_cycles = 0;
@@ -240,6 +317,11 @@ module sch_decide_tb
       endcase
       cfg.lambda[q] = LambdaW'(lambda_table[q]);
     end
+    for (int entry = 0; entry < QpTableEntries; entry++) begin
+      qp_table[entry].th = ThW'(int'($urandom() % 2000) - 1000);
+      qp_table[entry].qp = QpW'($urandom() % 24);
+      cfg.qpt[entry]     = qp_table[entry];
+    end
 
     // coding order: every slice of a slice row, segment by segment
     frame_plan.delete();
@@ -317,6 +399,59 @@ module sch_decide_tb
   function automatic bit fits(input longint used, input longint cost, input sch_tag_t tag);
     return used + cost + longint'(reserve_f) * (longint'(tag.nb) - longint'(tag.n) - 1) +
         longint'(reserve_t) <= budget;
+  endfunction
+
+  // Cost cap of the format: twice the block budget for the adaptive modes
+  function automatic longint cost_limit();
+    return 32 * longint'(cfg.fmt.bpp);
+  endfunction
+
+  function automatic bit under_cap(input int index, input longint cost);
+    return !(index inside {CandXform, CandDpcm, CandBp}) || cost <= cost_limit();
+  endfunction
+
+  // k a block leaves in its column and the QP of block n + 8, written out
+  // from the format
+  function automatic feedback_t feedback_of(input expect_t chosen, input longint used_before);
+    feedback_t result;
+    longint    full;
+    int        index;
+    int        qp;
+    result.tag = chosen.tag;
+    result.pix = chosen.pix;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        longint sum;
+        int     length;
+        sum = 0;
+        for (int pixel = 0; pixel < 4; pixel++) begin
+          sum += longint'(chosen.code.comp[comp].val[4*group+pixel]);
+        end
+        sum    = sum / 4;
+        length = 0;
+        while (sum != 0) begin
+          length++;
+          sum = sum / 2;
+        end
+        if (length > (depth10 ? 13 : 11)) begin
+          length = depth10 ? 13 : 11;
+        end
+        result.k[comp][group] = (chosen.mode inside {ModeXform, ModeDpcm, ModeBp}) ?
+            KW'(length) : chosen.code.comp[comp].k[group];
+      end
+    end
+    full = (chosen.tag.n == '0) ? longint'(reserve_t) : full_reference[chosen.tag.slice_col];
+    full = full + longint'(chosen.cost) - 16 * longint'(cfg.fmt.bpp);
+    if (full < -32768) full = -32768;
+    if (full > 32767) full = 32767;
+    full_reference[chosen.tag.slice_col] = full;
+    index = 0;
+    for (int entry = 1; entry < QpTableEntries; entry++) begin
+      if (full >= longint'(qp_table[entry].th)) index++;
+    end
+    qp = int'(qp_table[index].qp);
+    result.qp_ahead = QpW'(qp > (depth10 ? 19 : 15) ? (depth10 ? 19 : 15) : qp);
+    return result;
   endfunction
 
   task automatic generate_block();
@@ -439,7 +574,7 @@ module sch_decide_tb
     // the edge candidate can reach.
     edge_index = -1;
     edge_delta = 0;
-    if (style == 2 && room >= 1 && room < CostMax) begin
+    if (style == 2 && room >= 1 && room < cost_limit()) begin
       for (int attempt = 0; attempt < 8 && edge_index < 0; attempt++) begin
         int index;
         index = $urandom() % 3;
@@ -468,6 +603,7 @@ module sch_decide_tb
       if (!usable(index) || !item[index].offered) continue;
       if (qualifying && item[index].distortion != 0) continue;
       if (!fits(used_before, longint'(item[index].cost), tag)) continue;
+      if (!under_cap(index, item[index].cost)) continue;
       if (chosen < 0 || weight(item[index], lambda) < best) begin
         chosen = index;
         best   = weight(item[index], lambda);
@@ -482,7 +618,9 @@ module sch_decide_tb
     for (int index = 0; index < Cands; index++) begin
       if (index != chosen && usable(
               index
-          ) && item[index].offered && (!qualifying || item[index].distortion == 0) && fits(
+          ) && item[index].offered && (!qualifying || item[index].distortion == 0) && under_cap(
+              index, item[index].cost
+          ) && fits(
               used_before, longint'(item[index].cost), tag
           ) && weight(
               item[index], lambda
@@ -520,6 +658,7 @@ module sch_decide_tb
     endcase
     expected_code.push_back(expected);
     expected_rec.push_back(expected);
+    expected_fb.push_back(feedback_of(expected, used_before));
 
     for (int index = 0; index < Cands; index++) begin
       if (CAND_PRESENT[index]) begin
@@ -584,6 +723,28 @@ module sch_decide_tb
                ));
         end
         rec_checked++;
+      end
+    end
+
+    if (fb.valid === 1'b1) begin
+      if (expected_fb.size() == 0) begin
+        fail("feedback pulse without a block");
+      end else begin
+        feedback_t expected_feedback;
+        expected_feedback = expected_fb.pop_front();
+        if (fb.tag !== expected_feedback.tag || fb.pix !== expected_feedback.pix ||
+            fb.k !== expected_feedback.k || fb.qp_ahead !== expected_feedback.qp_ahead) begin
+          fail($sformatf(
+               "feedback slice %0d block %0d: k %h qp_ahead %0d, expected k %h qp_ahead %0d",
+               expected_feedback.tag.slice,
+               expected_feedback.tag.n,
+               fb.k,
+               fb.qp_ahead,
+               expected_feedback.k,
+               expected_feedback.qp_ahead
+               ));
+        end
+        fb_checked++;
       end
     end
 
@@ -703,6 +864,7 @@ module sch_decide_tb
     end
     expected_code.delete();
     expected_rec.delete();
+    expected_fb.delete();
     frame_plan.delete();
   endtask
 
@@ -793,8 +955,9 @@ module sch_decide_tb
     if (full_speed_gap != 4) begin
       fail($sformatf("one block every %0d clocks at full speed, expected 4", full_speed_gap));
     end
-    if (rec_checked + 1 < checked) begin
-      fail($sformatf("%0d rec pulses for %0d blocks", rec_checked, checked));
+    if (rec_checked + 1 < checked || fb_checked + 1 < checked) begin
+      fail($sformatf(
+           "%0d rec and %0d feedback pulses for %0d blocks", rec_checked, fb_checked, checked));
     end
 
     $display("INFO sch_decide_tb: chosen xform %0d dpcm %0d bp %0d mid %0d two %0d",

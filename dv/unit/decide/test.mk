@@ -9,9 +9,9 @@ UNIT_TESTS += decide_all decide_all_s2 decide_two_modes decide_nobp decide_no10 
 
 TEST_decide_all              = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,1,)
 TEST_decide_all_s2           = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,2,BLOCKS=40000)
-TEST_decide_two_modes        = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,3,CAND_PRESENT=5\'b11000)
+TEST_decide_two_modes        = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,3,CAND_PRESENT=5\'b11010)
 TEST_decide_nobp             = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,4,SCH_HAS_BP=0)
 TEST_decide_no10             = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,5,SCH_HAS_10BIT=0)
 TEST_decide_all_random       = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,6,,sch_decide)
-TEST_decide_two_modes_random = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,7,CAND_PRESENT=5\'b11000,sch_decide)
+TEST_decide_two_modes_random = $(call sim_cmd,$(DECIDE_TB_LIST),sch_decide_tb,7,CAND_PRESENT=5\'b11010,sch_decide)
 TEST_decide_all_verilator    = $(call verilator_cmd,$(DECIDE_TB_LIST),sch_decide_tb,8,,decide_all)
