@@ -163,24 +163,24 @@ module sch_ev_dpcm
   assign line1_step   = at[2] ? 2'd1 : at[3] ? 2'd2 : at[4] ? 2'd3 : 2'd0;
 
   // Two columns per line and clock, per hypothesis and component
-  sch_smp_t                step0_rec       [ Hyps] [Comps] [2];
-  sch_level_t              step0_level     [ Hyps] [Comps] [2];
-  sch_smp_t                step0_upleft    [ Hyps] [Comps];
-  sch_smp_t                step0_src       [Comps] [    2];
-  logic       [       1:0] step0_index;
-  logic       [    KW-1:0] step0_k         [Comps];
-  logic       [ShiftW-1:0] step0_shift     [Comps];
-  logic                    step0_seg_first;
+  sch_smp_t               step0_rec       [ Hyps] [Comps] [2];
+  sch_smp_t               step0_error     [ Hyps] [Comps] [2];
+  sch_smp_t               step0_upleft    [ Hyps] [Comps];
+  sch_smp_t               step0_src       [Comps] [    2];
+  logic      [       1:0] step0_index;
+  logic      [    KW-1:0] step0_k         [Comps];
+  logic      [ShiftW-1:0] step0_shift     [Comps];
+  logic                   step0_seg_first;
 
-  sch_smp_t                step1_rec       [ Hyps] [Comps] [2];
-  sch_level_t              step1_level     [ Hyps] [Comps] [2];
-  sch_smp_t                step1_src       [Comps] [    2];
-  logic       [       1:0] step1_index;
-  logic       [    KW-1:0] step1_k         [Comps];
-  logic       [ShiftW-1:0] step1_shift     [Comps];
-  logic                    step1_seg_first;
-  logic       [       2:0] step1_pred;
-  sch_kctx_t               step1_kctx;
+  sch_smp_t               step1_rec       [ Hyps] [Comps] [2];
+  sch_smp_t               step1_error     [ Hyps] [Comps] [2];
+  sch_smp_t               step1_src       [Comps] [    2];
+  logic      [       1:0] step1_index;
+  logic      [    KW-1:0] step1_k         [Comps];
+  logic      [ShiftW-1:0] step1_shift     [Comps];
+  logic                   step1_seg_first;
+  logic      [       2:0] step1_pred;
+  sch_kctx_t              step1_kctx;
 
   // ===========================================================================
   // Left neighbours
@@ -189,16 +189,16 @@ module sch_ev_dpcm
   // The block before finishes line 0 at its offset 3 and line 1 at offset 4.
   // When the next block starts right behind it the choice between its two
   // hypotheses is made on the way in, otherwise from the held copy.
-  sch_smp_t                real0           [Comps];
-  sch_smp_t                real1           [Comps];
-  sch_smp_t                other0          [Comps];
-  sch_smp_t                other1          [Comps];
-  sch_smp_t                real0_next      [Comps];
-  sch_smp_t                real1_next      [Comps];
-  sch_smp_t                other0_next     [Comps];
-  sch_smp_t                other1_next     [Comps];
-  sch_smp_t                left0           [ Hyps] [Comps];
-  sch_smp_t                left1           [ Hyps] [Comps];
+  sch_smp_t               real0           [Comps];
+  sch_smp_t               real1           [Comps];
+  sch_smp_t               other0          [Comps];
+  sch_smp_t               other1          [Comps];
+  sch_smp_t               real0_next      [Comps];
+  sch_smp_t               real1_next      [Comps];
+  sch_smp_t               other0_next     [Comps];
+  sch_smp_t               other1_next     [Comps];
+  sch_smp_t               left0           [ Hyps] [Comps];
+  sch_smp_t               left1           [ Hyps] [Comps];
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
@@ -229,40 +229,67 @@ module sch_ev_dpcm
   // Line 0 steps
   // ===========================================================================
 
-  sch_smp_t   rec0_next  [Hyps][Comps] [2];
-  sch_level_t level0_next[Hyps][Comps] [2];
-  sch_smp_t   upleft_next[Hyps][Comps];
+  // Neighbours and sources of the two columns of the step
+  sch_smp_t line0_a    [ Hyps][Comps];
+  sch_smp_t line0_b    [Comps][    2];
+  sch_smp_t line0_c    [ Hyps][Comps] [2];
+  sch_smp_t line0_x    [Comps][    2];
+  sch_smp_t rem0_next  [ Hyps][Comps] [2];
+  sch_smp_t error0_next[ Hyps][Comps] [2];
+  sch_smp_t rec0_next  [ Hyps][Comps] [2];
+  sch_smp_t upleft_next[ Hyps][Comps];
 
   always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      line0_x[comp][0] = get_comp(line0_src[2*line0_step], comp);
+      line0_x[comp][1] = get_comp(line0_src[2*line0_step+1], comp);
+      line0_b[comp][0] = line0_row0 ? comp_mid(comp, depth10) :
+          get_comp(line0_p1[2*line0_step+1], comp);
+      line0_b[comp][1] = line0_row0 ? comp_mid(comp, depth10) :
+          get_comp(line0_p1[2*line0_step+2], comp);
+    end
+
     for (int hyp = 0; hyp < Hyps; hyp++) begin
       for (int comp = 0; comp < Comps; comp++) begin
-        sch_smp_t a, b, c, b_odd, c_odd, pred_even, pred_odd;
-
-        b     = line0_row0 ? comp_mid(comp, depth10) : get_comp(line0_p1[2*line0_step+1], comp);
-        b_odd = line0_row0 ? comp_mid(comp, depth10) : get_comp(line0_p1[2*line0_step+2], comp);
-        c     = line0_row0 ? b : get_comp(line0_p1[2*line0_step], comp);
-        c_odd = line0_row0 ? b_odd : b;
-
+        line0_c[hyp][comp][0] = line0_row0 ? line0_b[comp][0] :
+            get_comp(line0_p1[2*line0_step], comp);
+        line0_c[hyp][comp][1] = line0_row0 ? line0_b[comp][1] : line0_b[comp][0];
         if (line0_step == '0) begin
-          a = line0_seg_first ? b : left0[hyp][comp];
-          c = line0_seg_first ? b : c;
-          upleft_next[hyp][comp] = a;
+          line0_a[hyp][comp] = line0_seg_first ? line0_b[comp][0] : left0[hyp][comp];
+          if (line0_seg_first) begin
+            line0_c[hyp][comp][0] = line0_b[comp][0];
+          end
+          upleft_next[hyp][comp] = line0_a[hyp][comp];
         end else begin
-          a = step0_rec[hyp][comp][1];
+          line0_a[hyp][comp]     = step0_rec[hyp][comp][1];
           upleft_next[hyp][comp] = step0_rec[hyp][comp][1];
         end
 
-        pred_even = dpcm_predict(line0_pred, a, b, c, comp, depth10);
-        level0_next[hyp][comp][0] =
-            quant_pow2(get_comp(line0_src[2*line0_step], comp) - pred_even, line0_shift[comp]);
-        rec0_next[hyp][comp][0] =
-            recon_pow2(pred_even, level0_next[hyp][comp][0], line0_shift[comp], comp, depth10);
-
-        pred_odd = dpcm_predict(line0_pred, rec0_next[hyp][comp][0], b_odd, c_odd, comp, depth10);
-        level0_next[hyp][comp][1] =
-            quant_pow2(get_comp(line0_src[2*line0_step+1], comp) - pred_odd, line0_shift[comp]);
-        rec0_next[hyp][comp][1] =
-            recon_pow2(pred_odd, level0_next[hyp][comp][1], line0_shift[comp], comp, depth10);
+        error0_next[hyp][comp][0] = dpcm_error(
+          line0_pred,
+          line0_a[hyp][comp],
+          line0_b[comp][0],
+          line0_c[hyp][comp][0],
+          line0_x[comp][0],
+          comp,
+          depth10
+        );
+        rem0_next[hyp][comp][0] = pow2_remainder(error0_next[hyp][comp][0], line0_shift[comp]);
+        error0_next[hyp][comp][1] = dpcm_error_after(
+          line0_pred,
+          line0_x[comp][0],
+          rem0_next[hyp][comp][0],
+          line0_b[comp][1],
+          line0_c[hyp][comp][1],
+          line0_x[comp][1],
+          comp,
+          depth10
+        );
+        rem0_next[hyp][comp][1] = pow2_remainder(error0_next[hyp][comp][1], line0_shift[comp]);
+        for (int column = 0; column < 2; column++) begin
+          rec0_next[hyp][comp][column] =
+              clamp_comp(line0_x[comp][column] - rem0_next[hyp][comp][column], comp, depth10);
+        end
       end
     end
   end
@@ -270,12 +297,11 @@ module sch_ev_dpcm
   always_ff @(posedge clk) begin
     if (line0_active) begin
       step0_rec    <= rec0_next;
-      step0_level  <= level0_next;
+      step0_error  <= error0_next;
       step0_upleft <= upleft_next;
+      step0_src    <= line0_x;
       for (int comp = 0; comp < Comps; comp++) begin
-        step0_src[comp][0] <= get_comp(line0_src[2*line0_step], comp);
-        step0_src[comp][1] <= get_comp(line0_src[2*line0_step+1], comp);
-        step0_k[comp]      <= line0_k[comp][line0_step[1]];
+        step0_k[comp] <= line0_k[comp][line0_step[1]];
       end
       step0_index     <= line0_step;
       step0_shift     <= line0_shift;
@@ -288,35 +314,60 @@ module sch_ev_dpcm
   // ===========================================================================
 
   // The upper neighbours are line 0 of the same hypothesis, one step ahead.
-  sch_smp_t   rec1_next  [Hyps][Comps][2];
-  sch_level_t level1_next[Hyps][Comps][2];
+  sch_smp_t line1_a    [ Hyps][Comps];
+  sch_smp_t line1_b    [ Hyps][Comps] [2];
+  sch_smp_t line1_c    [ Hyps][Comps] [2];
+  sch_smp_t line1_x    [Comps][    2];
+  sch_smp_t rem1_next  [ Hyps][Comps] [2];
+  sch_smp_t error1_next[ Hyps][Comps] [2];
+  sch_smp_t rec1_next  [ Hyps][Comps] [2];
 
   always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      line1_x[comp][0] = get_comp(line1_src[2*line1_step], comp);
+      line1_x[comp][1] = get_comp(line1_src[2*line1_step+1], comp);
+    end
+
     for (int hyp = 0; hyp < Hyps; hyp++) begin
       for (int comp = 0; comp < Comps; comp++) begin
-        sch_smp_t a, b, c, pred_even, pred_odd;
-
-        b = step0_rec[hyp][comp][0];
-        c = step0_upleft[hyp][comp];
+        line1_b[hyp][comp][0] = step0_rec[hyp][comp][0];
+        line1_b[hyp][comp][1] = step0_rec[hyp][comp][1];
+        line1_c[hyp][comp][0] = step0_upleft[hyp][comp];
+        line1_c[hyp][comp][1] = step0_rec[hyp][comp][0];
         if (line1_step == '0) begin
-          a = line1_seg_first ? b : left1[hyp][comp];
-          c = line1_seg_first ? b : c;
+          line1_a[hyp][comp] = line1_seg_first ? line1_b[hyp][comp][0] : left1[hyp][comp];
+          if (line1_seg_first) begin
+            line1_c[hyp][comp][0] = line1_b[hyp][comp][0];
+          end
         end else begin
-          a = step1_rec[hyp][comp][1];
+          line1_a[hyp][comp] = step1_rec[hyp][comp][1];
         end
 
-        pred_even = dpcm_predict(line1_pred, a, b, c, comp, depth10);
-        level1_next[hyp][comp][0] =
-            quant_pow2(get_comp(line1_src[2*line1_step], comp) - pred_even, line1_shift[comp]);
-        rec1_next[hyp][comp][0] =
-            recon_pow2(pred_even, level1_next[hyp][comp][0], line1_shift[comp], comp, depth10);
-
-        pred_odd = dpcm_predict(line1_pred, rec1_next[hyp][comp][0], step0_rec[hyp][comp][1], b,
-                                comp, depth10);
-        level1_next[hyp][comp][1] =
-            quant_pow2(get_comp(line1_src[2*line1_step+1], comp) - pred_odd, line1_shift[comp]);
-        rec1_next[hyp][comp][1] =
-            recon_pow2(pred_odd, level1_next[hyp][comp][1], line1_shift[comp], comp, depth10);
+        error1_next[hyp][comp][0] = dpcm_error(
+          line1_pred,
+          line1_a[hyp][comp],
+          line1_b[hyp][comp][0],
+          line1_c[hyp][comp][0],
+          line1_x[comp][0],
+          comp,
+          depth10
+        );
+        rem1_next[hyp][comp][0] = pow2_remainder(error1_next[hyp][comp][0], line1_shift[comp]);
+        error1_next[hyp][comp][1] = dpcm_error_after(
+          line1_pred,
+          line1_x[comp][0],
+          rem1_next[hyp][comp][0],
+          line1_b[hyp][comp][1],
+          line1_c[hyp][comp][1],
+          line1_x[comp][1],
+          comp,
+          depth10
+        );
+        rem1_next[hyp][comp][1] = pow2_remainder(error1_next[hyp][comp][1], line1_shift[comp]);
+        for (int column = 0; column < 2; column++) begin
+          rec1_next[hyp][comp][column] =
+              clamp_comp(line1_x[comp][column] - rem1_next[hyp][comp][column], comp, depth10);
+        end
       end
     end
   end
@@ -324,17 +375,33 @@ module sch_ev_dpcm
   always_ff @(posedge clk) begin
     if (line1_active) begin
       step1_rec   <= rec1_next;
-      step1_level <= level1_next;
+      step1_error <= error1_next;
+      step1_src   <= line1_x;
       for (int comp = 0; comp < Comps; comp++) begin
-        step1_src[comp][0] <= get_comp(line1_src[2*line1_step], comp);
-        step1_src[comp][1] <= get_comp(line1_src[2*line1_step+1], comp);
-        step1_k[comp]      <= line1_k[comp][2+int'(line1_step[1])];
+        step1_k[comp] <= line1_k[comp][2+int'(line1_step[1])];
       end
       step1_index     <= line1_step;
       step1_shift     <= line1_shift;
       step1_seg_first <= line1_seg_first;
       step1_pred      <= line1_pred;
       step1_kctx      <= line1_k;
+    end
+  end
+
+  // Levels of the registered steps, off the loop
+  sch_level_t step0_level[Hyps][Comps][2];
+  sch_level_t step1_level[Hyps][Comps][2];
+
+  always_comb begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        for (int column = 0; column < 2; column++) begin
+          step0_level[hyp][comp][column] =
+              quant_pow2(step0_error[hyp][comp][column], step0_shift[comp]);
+          step1_level[hyp][comp][column] =
+              quant_pow2(step1_error[hyp][comp][column], step1_shift[comp]);
+        end
+      end
     end
   end
 

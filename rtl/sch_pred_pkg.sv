@@ -96,6 +96,96 @@ package sch_pred_pkg;
     return clamp_comp(SmpW'(p), comp, depth10);
   endfunction
 
+  // Residual of a DPCM sample, x - dpcm_predict(index, a, b, c), written so
+  // that the left neighbour a passes a single adder. The clamp of the
+  // prediction becomes a comparison made beside that adder.
+  function automatic sch_smp_t dpcm_error(logic [2:0] index, sch_smp_t a, sch_smp_t b, sch_smp_t c,
+                                          sch_smp_t x, int comp, logic depth10);
+    logic signed [SmpW+2:0] sum;
+    logic signed [SmpW+2:0] open;
+    logic signed [SmpW+2:0] high;
+    logic signed [SmpW+2:0] low;
+    logic                   halved;
+    high = (SmpW + 3)'(comp_high(comp, depth10));
+    low = (SmpW + 3)'(comp_low(comp, depth10));
+    halved = 1'b0;
+    case (index)
+      3'd2: return x - clamp_comp(b, comp, depth10);
+      3'd3: return x - clamp_comp(c, comp, depth10);
+      3'd4: begin
+        sum  = (SmpW + 3)'(a) + (SmpW + 3)'(b) - (SmpW + 3)'(c);
+        open = (SmpW + 3)'(x) - (SmpW + 3)'(a) - (SmpW + 3)'(b) + (SmpW + 3)'(c);
+      end
+      3'd5: begin
+        sum  = (SmpW + 3)'(a) + (((SmpW + 3)'(b) - (SmpW + 3)'(c)) >>> 1);
+        open = (SmpW + 3)'(x) - (SmpW + 3)'(a) - (((SmpW + 3)'(b) - (SmpW + 3)'(c)) >>> 1);
+      end
+      3'd6: begin
+        sum = (SmpW + 3)'(a) + 2 * (SmpW + 3)'(b) - (SmpW + 3)'(c);
+        open = (2 * (SmpW + 3)'(x) - (SmpW + 3)'(a) - 2 * (SmpW + 3)'(b) + (SmpW + 3)'(c) + 1) >>> 1;
+        halved = 1'b1;
+      end
+      3'd7: begin
+        sum    = (SmpW + 3)'(a) + (SmpW + 3)'(b);
+        open   = (2 * (SmpW + 3)'(x) - (SmpW + 3)'(a) - (SmpW + 3)'(b) + 1) >>> 1;
+        halved = 1'b1;
+      end
+      default: begin
+        sum  = (SmpW + 3)'(a);
+        open = (SmpW + 3)'(x) - (SmpW + 3)'(a);
+      end
+    endcase
+    if (halved ? sum > 2 * high + 1 : sum > high) return x - SmpW'(high);
+    if (halved ? sum < 2 * low : sum < low) return x - SmpW'(low);
+    return SmpW'(open);
+  endfunction
+
+  // The same for a sample whose left neighbour is the reconstruction
+  // clamp(base - remainder) of the sample before. Only the remainder is late,
+  // so every other operand is summed first and the remainder added last.
+  function automatic sch_smp_t dpcm_error_after(logic [2:0] index, sch_smp_t base,
+                                                sch_smp_t remainder, sch_smp_t b, sch_smp_t c,
+                                                sch_smp_t x, int comp, logic depth10);
+    logic signed [SmpW+2:0] offset;
+    logic signed [SmpW+2:0] early;
+    logic signed [SmpW+2:0] rest;
+    logic signed [SmpW+2:0] high;
+    logic signed [SmpW+2:0] low;
+    logic signed [SmpW+2:0] late;
+    logic                   halved;
+    high = (SmpW + 3)'(comp_high(comp, depth10));
+    low  = (SmpW + 3)'(comp_low(comp, depth10));
+    late = (SmpW + 3)'(remainder);
+    if (index == 3'd2 || index == 3'd3) begin
+      return dpcm_error(index, base, b, c, x, comp, depth10);
+    end
+
+    // neighbour clamped to the component range
+    if (late < (SmpW + 3)'(base) - high)
+      return dpcm_error(index, SmpW'(high), b, c, x, comp, depth10);
+    if (late > (SmpW + 3)'(base) - low)
+      return dpcm_error(index, SmpW'(low), b, c, x, comp, depth10);
+
+    // prediction (a + offset) >> halved with a = base - remainder
+    halved = index == 3'd6 || index == 3'd7;
+    case (index)
+      3'd4: offset = (SmpW + 3)'(b) - (SmpW + 3)'(c);
+      3'd5: offset = ((SmpW + 3)'(b) - (SmpW + 3)'(c)) >>> 1;
+      3'd6: offset = 2 * (SmpW + 3)'(b) - (SmpW + 3)'(c);
+      3'd7: offset = (SmpW + 3)'(b);
+      default: offset = '0;
+    endcase
+    early = (SmpW + 3)'(base) + offset;
+    if (late < early - (halved ? 2 * high + 1 : high)) return x - SmpW'(high);
+    if (late > early - (halved ? 2 * low : low)) return x - SmpW'(low);
+    if (halved) begin
+      rest = 2 * (SmpW + 3)'(x) - early + 1;
+      return SmpW'((rest + late) >>> 1);
+    end
+    rest = (SmpW + 3)'(x) - early;
+    return SmpW'(rest + late);
+  endfunction
+
   // Index 1..7 of the lowest error, ties to the lower index
   function automatic logic [2:0] pick_predictor(logic [NumPredictors-1:0][ChooseErrW-1:0] error);
     logic [2:0] best;
@@ -135,6 +225,24 @@ package sch_pred_pkg;
     if (sum < (LevelW + 11)'(comp_low(comp, depth10))) return comp_low(comp, depth10);
     if (sum > (LevelW + 11)'(comp_high(comp, depth10))) return comp_high(comp, depth10);
     return SmpW'(sum);
+  endfunction
+
+  // Difference between a residual and its quantized value, e - q * 2^s. It
+  // lies in (-2^(s-1), 2^(s-1)] and depends only on the low s bits and the
+  // sign of e, so recon = clamp(source - remainder) follows without the level.
+  function automatic sch_smp_t pow2_remainder(sch_smp_t e, logic [ShiftW-1:0] s);
+    sch_smp_t low;
+    logic     top;
+    logic     rest_zero;
+    if (s == '0) return '0;
+    top       = e[s-1'b1];
+    rest_zero = 1'b1;
+    for (int bit_index = 0; bit_index < SmpW; bit_index++) begin
+      low[bit_index] = (bit_index < int'(s)) ? e[bit_index] : top;
+      if (bit_index < int'(s) - 1 && e[bit_index]) rest_zero = 1'b0;
+    end
+    // A negative residual exactly half way rounds away from zero.
+    return (e < 0 && top && rest_zero) ? -low : low;
   endfunction
 
   // ---------------------------------------------------------------------------
