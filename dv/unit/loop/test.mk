@@ -3,9 +3,10 @@
 # =============================================================================
 
 LOOP_TB_LIST := dv/unit/loop/sch_loop_tb.f
+STEP_TB_LIST := dv/unit/loop/sch_dpcm_step_tb.f
 
 UNIT_TESTS += loop_mixed loop_rate loop_alternate loop_noise loop_budget loop_nobp loop_no10 \
-  loop_top_today loop_random_decide loop_random_dpcm loop_verilator
+  loop_top_today loop_random_decide loop_random_dpcm loop_verilator dpcm_step dpcm_step_verilator
 
 TEST_loop_mixed          = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,41,SCENARIO=0 FRAMES=8)
 TEST_loop_rate           = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,42,SCENARIO=1 FRAMES=4)
@@ -18,3 +19,5 @@ TEST_loop_top_today      = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,48,SCENARI
 TEST_loop_random_decide  = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,49,SCENARIO=0 FRAMES=6,sch_decide)
 TEST_loop_random_dpcm    = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,50,SCENARIO=2 FRAMES=6,sch_ev_dpcm)
 TEST_loop_verilator      = $(call verilator_cmd,$(LOOP_TB_LIST),sch_loop_tb,51,SCENARIO=0 FRAMES=3,loop)
+TEST_dpcm_step           = $(call sim_cmd,$(STEP_TB_LIST),sch_dpcm_step_tb,52,)
+TEST_dpcm_step_verilator = $(call verilator_cmd,$(STEP_TB_LIST),sch_dpcm_step_tb,53,,dpcm_step)
