@@ -1,5 +1,6 @@
 rtl/sch_pkg.sv
 rtl/sch_pred_pkg.sv
+rtl/sch_xform_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_fifo.sv
 rtl/sch_axis_if.sv
@@ -31,6 +32,7 @@ rtl/sch_ingest_lbuf.sv
 rtl/sch_ingest_blocks.sv
 rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
+rtl/sch_ev_xform.sv
 rtl/sch_ev_dpcm.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv

@@ -10,6 +10,7 @@ rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ev_dpcm_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
+rtl/chk/sch_ev_xform_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
@@ -26,6 +27,7 @@ rtl/chk/sch_decide_bind.sv
 rtl/chk/sch_ev_dpcm_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
+rtl/chk/sch_ev_xform_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
