@@ -673,12 +673,15 @@ module sch_decide
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec.valid <= 1'b0;
-      fb.valid  <= 1'b0;
     end else begin
       rec.valid <= at[8];
-      fb.valid  <= at[8];
     end
   end
+
+  // The feedback shares the registers of the rec pulse.
+  assign fb.valid = rec.valid;
+  assign fb.tag   = rec.tag;
+  assign fb.pix   = rec.pix;
 
   always_ff @(posedge clk) begin
     if (at[8]) begin
@@ -686,8 +689,6 @@ module sch_decide
       rec.mode    <= chosen_mode;
       rec.qp      <= chosen_qp;
       rec.pix     <= chosen_recon;
-      fb.tag      <= final_tag;
-      fb.pix      <= chosen_recon;
       fb.k        <= k_left;
       fb.qp_ahead <= qp_after[loop.last_dpcm];
     end

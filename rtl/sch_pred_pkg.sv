@@ -235,11 +235,14 @@ package sch_pred_pkg;
     logic     top;
     logic     rest_zero;
     if (s == '0) return '0;
-    top       = e[s-1'b1];
+    top       = 1'b0;
     rest_zero = 1'b1;
     for (int bit_index = 0; bit_index < SmpW; bit_index++) begin
-      low[bit_index] = (bit_index < int'(s)) ? e[bit_index] : top;
+      if (bit_index == int'(s) - 1) top = e[bit_index];
       if (bit_index < int'(s) - 1 && e[bit_index]) rest_zero = 1'b0;
+    end
+    for (int bit_index = 0; bit_index < SmpW; bit_index++) begin
+      low[bit_index] = (bit_index < int'(s)) ? e[bit_index] : top;
     end
     // A negative residual exactly half way rounds away from zero.
     return (e < 0 && top && rest_zero) ? -low : low;
