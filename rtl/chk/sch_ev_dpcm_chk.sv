@@ -34,7 +34,25 @@ module sch_ev_dpcm_chk
     input sch_smp_t                step0_rec      [2][3][2],
     input logic       [ShiftW-1:0] step1_shift    [3],
     input sch_smp_t                step1_src      [3][2],
-    input sch_smp_t                step1_rec      [2][3][2]
+    input sch_smp_t                step1_rec      [2][3][2],
+    input logic                    line0_active,
+    input logic                    line1_active,
+    input logic       [       2:0] line0_pred,
+    input logic       [       2:0] line1_pred,
+    input logic       [ShiftW-1:0] line0_shift    [3],
+    input logic       [ShiftW-1:0] line1_shift    [3],
+    input sch_smp_t                line0_a        [2][3],
+    input sch_smp_t                line0_b        [3][2],
+    input sch_smp_t                line0_c        [2][3][2],
+    input sch_smp_t                line0_x        [3][2],
+    input sch_smp_t                rec0_next      [2][3][2],
+    input sch_smp_t                error0_next    [2][3][2],
+    input sch_smp_t                line1_a        [2][3],
+    input sch_smp_t                line1_b        [2][3][2],
+    input sch_smp_t                line1_c        [2][3][2],
+    input sch_smp_t                line1_x        [3][2],
+    input sch_smp_t                rec1_next      [2][3][2],
+    input sch_smp_t                error1_next    [2][3][2]
 );
 
   localparam int NbrW = $bits(sch_tag_t) + $bits(sch_blk_t) + QpW + 3 + 1 + $bits(sch_kctx_t);
@@ -134,6 +152,79 @@ module sch_ev_dpcm_chk
   a_bound_line1 :
   assert property (@(posedge clk) disable iff (!rst_n) |at[5:2] |-> bound_ok1)
   else $error("%m: line 1 sample beyond the DPCM error bound");
+
+  // Each step against the predictor, quantizer and reconstruction of the
+  // format, for both hypotheses and all components
+  function automatic logic step_matches(logic [2:0] index, logic [ShiftW-1:0] shift, sch_smp_t a,
+                                        sch_smp_t b0, sch_smp_t c0, sch_smp_t x0, sch_smp_t b1,
+                                        sch_smp_t c1, sch_smp_t x1, sch_smp_t rec0, sch_smp_t rec1,
+                                        sch_smp_t error0, sch_smp_t error1, int comp, logic wide);
+    sch_smp_t   pred;
+    sch_smp_t   rec;
+    sch_level_t level;
+    logic       same;
+    pred  = dpcm_predict(index, a, b0, c0, comp, wide);
+    level = quant_pow2(x0 - pred, shift);
+    rec   = recon_pow2(pred, level, shift, comp, wide);
+    same  = rec == rec0 && error0 == x0 - pred;
+    pred  = dpcm_predict(index, rec, b1, c1, comp, wide);
+    level = quant_pow2(x1 - pred, shift);
+    return same && recon_pow2(pred, level, shift, comp, wide) == rec1 && error1 == x1 - pred;
+  endfunction
+
+  logic reference_ok0;
+  logic reference_ok1;
+
+  always_comb begin
+    reference_ok0 = 1'b1;
+    reference_ok1 = 1'b1;
+    for (int hyp = 0; hyp < 2; hyp++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        reference_ok0 &= step_matches(
+            line0_pred,
+            line0_shift[comp],
+            line0_a[hyp][comp],
+            line0_b[comp][0],
+            line0_c[hyp][comp][0],
+            line0_x[comp][0],
+            line0_b[comp][1],
+            line0_c[hyp][comp][1],
+            line0_x[comp][1],
+            rec0_next[hyp][comp][0],
+            rec0_next[hyp][comp][1],
+            error0_next[hyp][comp][0],
+            error0_next[hyp][comp][1],
+            comp,
+            depth10
+        );
+        reference_ok1 &= step_matches(
+            line1_pred,
+            line1_shift[comp],
+            line1_a[hyp][comp],
+            line1_b[hyp][comp][0],
+            line1_c[hyp][comp][0],
+            line1_x[comp][0],
+            line1_b[hyp][comp][1],
+            line1_c[hyp][comp][1],
+            line1_x[comp][1],
+            rec1_next[hyp][comp][0],
+            rec1_next[hyp][comp][1],
+            error1_next[hyp][comp][0],
+            error1_next[hyp][comp][1],
+            comp,
+            depth10
+        );
+      end
+    end
+  end
+
+  a_reference_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n) line0_active |-> reference_ok0)
+  else $error("%m: line 0 step differs from the reference predictor and quantizer");
+
+  a_reference_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n) line1_active |-> reference_ok1)
+  else $error("%m: line 1 step differs from the reference predictor and quantizer");
 
   // Without a left neighbour both hypotheses are the same block.
   a_hypotheses_agree0 :
