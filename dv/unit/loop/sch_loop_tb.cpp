@@ -196,7 +196,10 @@ SchConfig make_config(int index, Scenario scenario, bool has_10bit) {
     default: {
       const int spr = index == 0 ? 30 : (random_below(3) == 0 ? 1 + random_below(3)
                                                               : 1 + random_below(30));
-      pick_geometry(cfg, spr, 64 + 8 * random_below(spr > 10 ? 2 : 10), random_below(2), 1 + random_below(2));
+      pick_geometry(cfg, spr, 64 + 8 * random_below(spr > 10 ? 2 : 10), random_below(2),
+                    1 + random_below(2));
+      // an 8-pixel last slice
+      if (index == 1) cfg.frame_w = (spr - 1) * cfg.slice_w + 8;
       random_tables(cfg, random_below(4) == 0);
       break;
     }

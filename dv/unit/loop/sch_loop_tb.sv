@@ -399,6 +399,9 @@ module sch_loop_tb
   int unsigned mode_count         [NumModes];
   int unsigned outcome_count      [2       ] [2];
   int unsigned limited_count;
+  int unsigned predictor_count    [8       ];
+  int unsigned predictor_offered  [8       ];
+  int unsigned dpcm_checked;
   int unsigned blocks_checked;
   int unsigned rate_checked;
   int unsigned latency_checked;
@@ -528,6 +531,38 @@ module sch_loop_tb
     end
   end
 
+  // The DPCM result of every block, chosen or not, against the model's DPCM
+  // candidate, which the model forms with the left neighbour it chose
+  int dpcm_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && loop.done && dpcm_seen < block_count) begin
+      block_t item;
+      item = blocks[dpcm_seen];
+      if (loop.cost != item.cost[ModeDpcm] || loop.distortion != item.distortion[ModeDpcm]) begin
+        fail($sformatf(
+             "block %0d (slice %0d n %0d): DPCM cost %0d distortion %0d, expected %0d %0d",
+             dpcm_seen,
+             item.tag.slice,
+             item.tag.n,
+             loop.cost,
+             loop.distortion,
+             item.cost[ModeDpcm],
+             item.distortion[ModeDpcm]
+             ));
+      end else if (loop.code != item.code[ModeDpcm] || loop.recon != item.recon[ModeDpcm]) begin
+        fail($sformatf(
+             "block %0d (slice %0d n %0d): DPCM code or reconstruction differs",
+             dpcm_seen,
+             item.tag.slice,
+             item.tag.n
+             ));
+      end
+      dpcm_checked++;
+      dpcm_seen <= dpcm_seen + 1;
+    end
+  end
+
   // ===========================================================================
   // Frames
   // ===========================================================================
@@ -535,6 +570,10 @@ module sch_loop_tb
   task automatic count_outcomes();
     for (int index = 0; index < block_count; index++) begin
       mode_count[blocks[index].mode]++;
+      predictor_offered[blocks[index].pred]++;
+      if (blocks[index].mode == ModeDpcm) begin
+        predictor_count[blocks[index].pred]++;
+      end
       if (blocks[index].budget_limited) begin
         limited_count++;
       end
@@ -569,6 +608,7 @@ module sch_loop_tb
     next_nbr        = 0;
     code_seen       = 0;
     rec_seen        = 0;
+    dpcm_seen       = 0;
     fb_seen         = 0;
     for (int port = 0; port < Others; port++) begin
       cand_sent[port] = 0;
@@ -657,6 +697,12 @@ module sch_loop_tb
     // outcomes the scenario must reach
     $display("sch_loop_tb: modes xform %0d dpcm %0d bp %0d mid %0d two %0d", mode_count[ModeXform],
              mode_count[ModeDpcm], mode_count[ModeBp], mode_count[ModeMid], mode_count[ModeTwo]);
+    $display("sch_loop_tb: DPCM blocks by predictor 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+             predictor_count[1], predictor_count[2], predictor_count[3], predictor_count[4],
+             predictor_count[5], predictor_count[6], predictor_count[7]);
+    $display("sch_loop_tb: all blocks by predictor 1 to 7: %0d %0d %0d %0d %0d %0d %0d",
+             predictor_offered[1], predictor_offered[2], predictor_offered[3], predictor_offered[4],
+             predictor_offered[5], predictor_offered[6], predictor_offered[7]);
     $display("sch_loop_tb: left and own choice (other/DPCM): %0d %0d %0d %0d, budget-limited %0d",
              outcome_count[0][0], outcome_count[0][1], outcome_count[1][0], outcome_count[1][1],
              limited_count);
@@ -667,6 +713,13 @@ module sch_loop_tb
           if (outcome_count[left][own] == 0 && !(SCENARIO == ScenarioAlternate && left == own)) begin
             fail($sformatf("hypothesis outcome left %0d own %0d never seen", left, own));
           end
+        end
+      end
+    end
+    if (SCENARIO == ScenarioMixed) begin
+      for (int index = 1; index < 8; index++) begin
+        if (predictor_offered[index] == 0) begin
+          fail($sformatf("no block with DPCM predictor %0d", index));
         end
       end
     end
@@ -683,8 +736,9 @@ module sch_loop_tb
     $display("sch_loop_tb: feedback at most %0d clocks after the last candidate of its block",
              worst_latency);
     if (errors == 0) begin
-      $display("PASS sch_loop_tb: %0d blocks, %0d timed at full rate, %0d latencies, %0d resets",
-               blocks_checked, rate_checked, latency_checked, resets);
+      $display(
+          "PASS sch_loop_tb: %0d blocks, %0d DPCM results, %0d timed at full rate, %0d latencies, %0d resets",
+          blocks_checked, dpcm_checked, rate_checked, latency_checked, resets);
     end else begin
       $display("FAIL sch_loop_tb: %0d errors", errors);
     end
