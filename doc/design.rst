@@ -515,12 +515,24 @@ to the non-DPCM candidates at offset 0 and to DPCM at offset 6.
 11.4 Timing
 -----------
 
-The longest path of the evaluator runs at offset 0. It passes the hold
-multiplexer and the hypothesis multiplexer of the left neighbour, then two
-chained prediction, quantization and reconstruction steps. Lengths and
-squared errors of a step are formed in the clock after it. The lambda
-products are registered on their own at offsets 0 and 6, and every J
-comparison reads registered operands.
+The longest path of the evaluator runs from the decision of the block
+before through the hold and hypothesis multiplexers of the left neighbour and
+two chained samples. Each sample forms its residual ``x - pred`` with a single
+adder behind its left neighbour, because the other operands of the predictor
+are summed beside it and the clamp of the prediction becomes a comparison
+made in parallel (``dpcm_error`` of the prediction package). The
+reconstruction is then ``clamp(x - r)``, where the remainder ``r = e - q 2^s``
+depends only on the low ``s`` bits and the sign of the residual
+(``pow2_remainder``). The second sample of a clock adds that remainder last
+(``dpcm_error_after``). The level ``q`` itself, the code lengths and the
+squared errors are formed from the registered residuals in the clock after
+the step. The lambda products are registered on their own at offsets 0 and
+6, and every J comparison reads registered operands.
+
+The fast form is checked against ``dpcm_predict``, ``quant_pow2`` and
+``recon_pow2`` on random sample pairs at the ends of the ranges
+(``make run-dpcm_step``), and on every step of the unit tests by an assertion
+of the evaluator's checker.
 
 The figures measured by the unit tests are given in the following table.
 

@@ -459,8 +459,8 @@ module sch_decide
               $signed(RoomW'(bank_cost[index][bank_at[3]])) <= room[scenario];
         end
         // Midpoint, or two-color for a qualifying block, always fits a legal
-        // slice. The checker asserts it, and forcing it keeps the choice
-        // defined if it did not.
+        // slice. Forcing it keeps the choice defined where it would not, and
+        // the checker's budget assertion then fires.
         if (qualifying) begin
           allowed[CandTwo] = 1'b1;
         end else begin

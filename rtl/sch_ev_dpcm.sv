@@ -162,7 +162,7 @@ module sch_ev_dpcm
   assign line1_active = |at[4:1];
   assign line1_step   = at[2] ? 2'd1 : at[3] ? 2'd2 : at[4] ? 2'd3 : 2'd0;
 
-  // Two columns per line and clock, per hypothesis and component
+  // Two columns per line and clock
   sch_smp_t               step0_rec       [ Hyps] [Comps] [2];
   sch_smp_t               step0_error     [ Hyps] [Comps] [2];
   sch_smp_t               step0_upleft    [ Hyps] [Comps];
@@ -229,7 +229,7 @@ module sch_ev_dpcm
   // Line 0 steps
   // ===========================================================================
 
-  // Neighbours and sources of the two columns of the step
+  // Neighbours and sources of both columns
   sch_smp_t line0_a    [ Hyps][Comps];
   sch_smp_t line0_b    [Comps][    2];
   sch_smp_t line0_c    [ Hyps][Comps] [2];
@@ -313,7 +313,7 @@ module sch_ev_dpcm
   // Line 1 steps
   // ===========================================================================
 
-  // The upper neighbours are line 0 of the same hypothesis, one step ahead.
+  // Upper neighbours from line 0 of the same hypothesis
   sch_smp_t line1_a    [ Hyps][Comps];
   sch_smp_t line1_b    [ Hyps][Comps] [2];
   sch_smp_t line1_c    [ Hyps][Comps] [2];
@@ -409,8 +409,7 @@ module sch_ev_dpcm
   // Lengths and distortion
   // ===========================================================================
 
-  // Each step is measured in the clock after it. Line 0 is measured at
-  // offsets 1 to 4 and line 1 at offsets 2 to 5.
+  // Each step measured a clock later
   sch_val_t                 mapped   [Hyps] [Comps] [BlockPixels];
   sch_smp_t                 rec_all  [Hyps] [Comps] [BlockPixels];
   logic     [GroupLenW-1:0] group_len[Hyps] [Comps] [          4];

@@ -9,15 +9,13 @@ interface sch_loop_if
     input logic rst_n
 );
 
-  // launch starts the waiting block, whose first DPCM step runs in the next
-  // clock (offset 0). Offsets count from there for both ends.
-  //   last_dpcm  the latest decided block chose DPCM. At offsets 4 and 5 of
-  //              a block this is the decision of the block before it.
-  //   w_left     column 7 (line 0, line 1) of the best non-DPCM candidate of
-  //              the launched block, index 1 when the block before chose
-  //              DPCM and index 0 otherwise, valid from offset 4 to 7
-  //   done       result of the launched block, resolved with last_dpcm,
-  //              pulses at offset 6 and holds until offset 9
+  // There is no handshake. A launch starts the block at the head of the
+  // evaluator's queue, and both ends count offsets from the clock after it.
+  // last_dpcm is the latest decision, which at offsets 4 and 5 of a block is
+  // that of the block before. w_left holds column 7 of the block's best
+  // non-DPCM candidate from offset 4 to 7, index 1 for the case that the
+  // block before chose DPCM. The result holds from offset 6 to 9, and done
+  // pulses at offset 6.
   logic                       held;
   sch_tag_t                   tag;
   logic                       launch;
