@@ -149,6 +149,41 @@ module sch_ev_dpcm
   end
 
   // ===========================================================================
+  // Step operands
+  // ===========================================================================
+
+  // The sources and upper neighbours of each step are picked a clock ahead,
+  // so that the step starts from registers. In block row 0 every upper
+  // neighbour is the midpoint, which also gives the substitutes c = b.
+  sch_ycc_t [1:0] next0_src;
+  sch_ycc_t [2:0] next0_p1;
+  sch_ycc_t [1:0] next1_src;
+  logic     [1:0] ahead0;
+  logic     [1:0] ahead1;
+
+  assign ahead0 = at[1] ? 2'd2 : at[2] ? 2'd3 : 2'd1;
+  assign ahead1 = at[2] ? 2'd2 : at[3] ? 2'd3 : 2'd1;
+
+  always_ff @(posedge clk) begin
+    if (loop.launch) begin
+      next0_src <= head.pix[1:0];
+      for (int index = 0; index < 3; index++) begin
+        next0_p1[index] <= head.above_valid ? head.p1[index] : ycc_midpoint(depth10);
+      end
+    end else if (|at[2:0]) begin
+      next0_src <= {line0_src[2*ahead0+1], line0_src[2*ahead0]};
+      for (int index = 0; index < 3; index++) begin
+        next0_p1[index] <= line0_row0 ? ycc_midpoint(depth10) : line0_p1[2*ahead0+index];
+      end
+    end
+    if (at[0]) begin
+      next1_src <= line0_next_src[1:0];
+    end else if (|at[3:1]) begin
+      next1_src <= {line1_src[2*ahead1+1], line1_src[2*ahead1]};
+    end
+  end
+
+  // ===========================================================================
   // Step registers
   // ===========================================================================
 
@@ -241,19 +276,16 @@ module sch_ev_dpcm
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
-      line0_x[comp][0] = get_comp(line0_src[2*line0_step], comp);
-      line0_x[comp][1] = get_comp(line0_src[2*line0_step+1], comp);
-      line0_b[comp][0] = line0_row0 ? comp_mid(comp, depth10) :
-          get_comp(line0_p1[2*line0_step+1], comp);
-      line0_b[comp][1] = line0_row0 ? comp_mid(comp, depth10) :
-          get_comp(line0_p1[2*line0_step+2], comp);
+      line0_x[comp][0] = get_comp(next0_src[0], comp);
+      line0_x[comp][1] = get_comp(next0_src[1], comp);
+      line0_b[comp][0] = get_comp(next0_p1[1], comp);
+      line0_b[comp][1] = get_comp(next0_p1[2], comp);
     end
 
     for (int hyp = 0; hyp < Hyps; hyp++) begin
       for (int comp = 0; comp < Comps; comp++) begin
-        line0_c[hyp][comp][0] = line0_row0 ? line0_b[comp][0] :
-            get_comp(line0_p1[2*line0_step], comp);
-        line0_c[hyp][comp][1] = line0_row0 ? line0_b[comp][1] : line0_b[comp][0];
+        line0_c[hyp][comp][0] = get_comp(next0_p1[0], comp);
+        line0_c[hyp][comp][1] = line0_b[comp][0];
         if (line0_step == '0) begin
           line0_a[hyp][comp] = line0_seg_first ? line0_b[comp][0] : left0[hyp][comp];
           if (line0_seg_first) begin
@@ -324,8 +356,8 @@ module sch_ev_dpcm
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
-      line1_x[comp][0] = get_comp(line1_src[2*line1_step], comp);
-      line1_x[comp][1] = get_comp(line1_src[2*line1_step+1], comp);
+      line1_x[comp][0] = get_comp(next1_src[0], comp);
+      line1_x[comp][1] = get_comp(next1_src[1], comp);
     end
 
     for (int hyp = 0; hyp < Hyps; hyp++) begin
