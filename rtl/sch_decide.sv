@@ -95,6 +95,7 @@ module sch_decide
   // launch, and launches are at least four clocks apart.
   logic              launch;
   logic [Stages-1:0] at;
+  logic              decided_dpcm;
   logic              launch_bank;
   logic [       4:0] bank_at;
 
@@ -498,7 +499,7 @@ module sch_decide
   sch_blk_t                  other_recon;
   logic signed [  RoomW-1:0] room_now;
 
-  assign other_now = other_win[loop.last_dpcm];
+  assign other_now = other_win[decided_dpcm];
 
   always_ff @(posedge clk) begin
     if (at[4]) begin
@@ -526,8 +527,8 @@ module sch_decide
       other_weight <= weight_chosen;
       other_code   <= code_chosen;
       other_recon  <= recon_chosen;
-      used_last    <= used_before[loop.last_dpcm];
-      room_now     <= room[loop.last_dpcm];
+      used_last    <= used_before[decided_dpcm];
+      room_now     <= room[decided_dpcm];
     end
   end
 
@@ -589,6 +590,18 @@ module sch_decide
     end
   end
 
+  // The evaluator's copy of the decision starts the critical path, so it
+  // drives nothing here. This copy resets to the other value, which keeps
+  // synthesis from merging the two. Its first use after a reset is for a
+  // block whose two scenarios are the same.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decided_dpcm <= 1'b1;
+    end else if (at[7]) begin
+      decided_dpcm <= choose_dpcm;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (at[7]) begin
       for (int scenario = 0; scenario < 2; scenario++) begin
@@ -611,10 +624,10 @@ module sch_decide
   sch_kctx_t               k_left;
   logic      [BudgetW-1:0] used_after;
 
-  assign chosen_cost  = loop.last_dpcm ? loop.cost : other_cost;
-  assign chosen_code  = loop.last_dpcm ? loop.code : other_code;
-  assign chosen_recon = loop.last_dpcm ? loop.recon : other_recon;
-  assign chosen_mode  = loop.last_dpcm ? ModeDpcm : other_mode;
+  assign chosen_cost  = decided_dpcm ? loop.cost : other_cost;
+  assign chosen_code  = decided_dpcm ? loop.code : other_code;
+  assign chosen_recon = decided_dpcm ? loop.recon : other_recon;
+  assign chosen_mode  = decided_dpcm ? ModeDpcm : other_mode;
   assign used_after   = used_last + BudgetW'(chosen_cost);
 
   always_comb begin
@@ -635,8 +648,8 @@ module sch_decide
   always_ff @(posedge clk) begin
     if (at[8]) begin
       context_used[final_tag.slice_col] <= used_after;
-      context_full[final_tag.slice_col] <= full_after[loop.last_dpcm];
-      full_last <= full_after[loop.last_dpcm];
+      context_full[final_tag.slice_col] <= full_after[decided_dpcm];
+      full_last <= full_after[decided_dpcm];
     end
   end
 
@@ -690,7 +703,7 @@ module sch_decide
       rec.qp      <= chosen_qp;
       rec.pix     <= chosen_recon;
       fb.k        <= k_left;
-      fb.qp_ahead <= qp_after[loop.last_dpcm];
+      fb.qp_ahead <= qp_after[decided_dpcm];
     end
   end
 

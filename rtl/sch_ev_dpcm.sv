@@ -234,6 +234,8 @@ module sch_ev_dpcm
   sch_smp_t               other1_next     [Comps];
   sch_smp_t               left0           [ Hyps] [Comps];
   sch_smp_t               left1           [ Hyps] [Comps];
+  logic                   behind0;
+  logic                   behind1;
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
@@ -242,10 +244,23 @@ module sch_ev_dpcm
       other0_next[comp] = get_comp(loop.w_left[loop.last_dpcm][0], comp);
       other1_next[comp] = get_comp(loop.w_left[loop.last_dpcm][1], comp);
 
-      left0[HypA][comp] = at[4] ? real0_next[comp] : real0[comp];
-      left0[HypB][comp] = at[4] ? other0_next[comp] : other0[comp];
-      left1[HypA][comp] = at[5] ? real1_next[comp] : real1[comp];
+      left0[HypA][comp] = behind0 ? real0_next[comp] : real0[comp];
+      left0[HypB][comp] = behind0 ? other0_next[comp] : other0[comp];
+      left1[HypA][comp] = behind1 ? real1_next[comp] : real1[comp];
       left1[HypB][comp] = other1[comp];
+    end
+  end
+
+  // A block launched at offset 3 of the block before starts right behind
+  // it. These flags select the bypass in place of at[4] and at[5], whose
+  // fanout is large.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind0 <= 1'b0;
+      behind1 <= 1'b0;
+    end else begin
+      behind0 <= loop.launch && at[3];
+      behind1 <= behind0;
     end
   end
 
