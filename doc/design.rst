@@ -515,9 +515,10 @@ to the non-DPCM candidates at offset 0 and to DPCM at offset 6.
 11.4 Timing
 -----------
 
-The longest path of the evaluator runs from the decision of the block
-before through the hold and hypothesis multiplexers of the left neighbour and
-two chained samples. Each sample forms its residual ``x - pred`` with a single
+The loop path of the evaluator runs from the decision of the block before
+through the hold and hypothesis multiplexers of the left neighbour and two
+chained samples. The sources and upper neighbours of a step are registered a
+clock ahead, so the step starts from registers. Each sample forms its residual ``x - pred`` with a single
 adder behind its left neighbour, because the other operands of the predictor
 are summed beside it and the clamp of the prediction becomes a comparison
 made in parallel (``dpcm_error`` of the prediction package). The
