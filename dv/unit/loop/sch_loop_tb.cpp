@@ -3,6 +3,7 @@
 // =============================================================================
 
 #include <algorithm>
+#include <cstdlib>
 #include <cstdint>
 #include <cstdio>
 #include <random>
@@ -19,9 +20,9 @@ namespace {
 
 enum Scenario { kMixed = 0, kRate = 1, kAlternate = 2, kNoise = 3, kBudget = 4 };
 
-enum Content { kSmooth, kNoiseContent, kTwoColor, kAlternating, kTexture, kRamp, kLines };
+enum Content { kSmooth, kNoiseContent, kTwoColor, kAlternating, kTexture, kRamp, kLines, kShifted };
 
-constexpr int kContents = 7;
+constexpr int kContents = 8;
 
 struct Frame {
   SchConfig                cfg;
@@ -85,6 +86,13 @@ uint32_t content_pixel(Content kind, int x, int y, int depth, const int palette[
                       top - value % (top + 1), depth);
     }
 
+    // ramps moved three columns per block row, for block prediction
+    case kShifted: {
+      const int shifted = x + 3 * (y / 2) + 11 * (y & 1);
+      const int value = std::abs(shifted % 96 - 48) * 3 * scale;
+      return pack_rgb(value, top - value / 2, (value + 64 * scale) % (top + 1), depth);
+    }
+
     // smooth along each line, unpredictable from the line above
     case kLines: {
       const int value = line_level(y, top) + (x % 32) * scale;
@@ -132,7 +140,7 @@ void random_tables(SchConfig& cfg, bool cheap_bits) {
   cfg.qp_init = random_below(2 * cfg.depth);
 }
 
-std::vector<uint32_t> make_image(const SchConfig& cfg, Scenario scenario) {
+std::vector<uint32_t> make_image(const SchConfig& cfg, Scenario scenario, int index) {
   std::vector<uint32_t> image(size_t(cfg.frame_w) * size_t(cfg.frame_h));
   int palette[3][3];
   for (auto& colour : palette)
@@ -151,7 +159,12 @@ std::vector<uint32_t> make_image(const SchConfig& cfg, Scenario scenario) {
     for (int x = 0; x < cfg.frame_w; ++x) {
       Content kind = kSmooth;
       switch (scenario) {
-        case kRate: kind = (y / cfg.slice_h) & 1 ? kAlternating : kLines; break;
+        case kRate: {
+          // DPCM, alternation and block prediction, one per slice row
+          static const Content rate_kinds[3] = {kLines, kAlternating, kShifted};
+          kind = rate_kinds[(index + y / cfg.slice_h) % 3];
+          break;
+        }
         case kAlternate: kind = kAlternating; break;
         case kNoise: kind = kNoiseContent; break;
         case kBudget: kind = (x / 16) & 1 ? kTexture : kLines; break;
@@ -241,7 +254,7 @@ extern "C" int loop_frame(int index, int scenario, unsigned char has_10bit, unsi
   frame.reserve_f = sch_rf(frame.cfg);
   frame.reserve_t = sch_tail(frame.cfg);
 
-  const std::vector<uint32_t> image = make_image(frame.cfg, kind);
+  const std::vector<uint32_t> image = make_image(frame.cfg, kind, index);
   std::vector<uint8_t> memory;
   sch_encode_trace(frame.cfg, image, memory, nullptr, &frame.trace);
   std::printf("sch_loop_tb: frame %d: %dx%d, slices %dx%d, %d bit at %d bpp, %zu blocks\n",

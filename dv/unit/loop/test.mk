@@ -9,7 +9,7 @@ UNIT_TESTS += loop_mixed loop_rate loop_alternate loop_noise loop_budget loop_no
   loop_top_today loop_random_decide loop_random_dpcm loop_verilator dpcm_step dpcm_step_verilator
 
 TEST_loop_mixed          = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,41,SCENARIO=0 FRAMES=16)
-TEST_loop_rate           = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,42,SCENARIO=1 FRAMES=4)
+TEST_loop_rate           = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,42,SCENARIO=1 FRAMES=6)
 TEST_loop_alternate      = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,43,SCENARIO=2 FRAMES=10)
 TEST_loop_noise          = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,44,SCENARIO=3 FRAMES=6)
 TEST_loop_budget         = $(call sim_cmd,$(LOOP_TB_LIST),sch_loop_tb,45,SCENARIO=4 FRAMES=10)
