@@ -12,6 +12,7 @@ rtl/sch_blk_if.sv
 rtl/sch_cand_if.sv
 rtl/sch_nbr_if.sv
 rtl/sch_fb_if.sv
+rtl/sch_loop_if.sv
 rtl/sch_code_if.sv
 rtl/sch_rec_if.sv
 rtl/sch_step_if.sv
@@ -35,6 +36,7 @@ rtl/sch_enc_nbr_pred.sv
 rtl/sch_enc_nbr.sv
 rtl/sch_ev_xform.sv
 rtl/sch_ev_bp.sv
+rtl/sch_ev_dpcm.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv

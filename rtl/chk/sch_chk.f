@@ -9,6 +9,7 @@ rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_dec_recon_above_chk.sv
 rtl/chk/sch_decide_chk.sv
+rtl/chk/sch_ev_dpcm_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
 rtl/chk/sch_enc_nbr_chk.sv
@@ -27,6 +28,7 @@ rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_decide_bind.sv
+rtl/chk/sch_ev_dpcm_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
 rtl/chk/sch_enc_nbr_bind.sv

@@ -1,0 +1,249 @@
+// =============================================================================
+// sch_ev_dpcm_chk.sv : DPCM evaluator handshake and loop checker
+// =============================================================================
+
+module sch_ev_dpcm_chk
+  import sch_pkg::*;
+  import sch_pred_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    depth10,
+    input logic                    nbr_valid,
+    input logic                    nbr_ready,
+    input sch_tag_t                nbr_tag,
+    input sch_blk_t                nbr_pix,
+    input logic       [   QpW-1:0] nbr_qp,
+    input logic       [       2:0] nbr_pred,
+    input logic                    nbr_above_valid,
+    input sch_kctx_t               nbr_k,
+    input logic                    launch,
+    input logic                    held,
+    input logic       [       5:1] at,
+    input logic                    done,
+    input logic       [ CostW-1:0] cost,
+    input logic       [ DistW-1:0] distortion,
+    input sch_code_t               code,
+    input sch_blk_t                recon,
+    input logic                    step0_seg_first,
+    input logic                    step1_seg_first,
+    input sch_level_t              step0_level    [2][3][2],
+    input sch_level_t              step1_level    [2][3][2],
+    input logic       [ShiftW-1:0] step0_shift    [3],
+    input sch_smp_t                step0_src      [3][2],
+    input sch_smp_t                step0_rec      [2][3][2],
+    input logic       [ShiftW-1:0] step1_shift    [3],
+    input sch_smp_t                step1_src      [3][2],
+    input sch_smp_t                step1_rec      [2][3][2],
+    input logic                    line0_active,
+    input logic                    line1_active,
+    input logic       [       2:0] line0_pred,
+    input logic       [       2:0] line1_pred,
+    input logic       [ShiftW-1:0] line0_shift    [3],
+    input logic       [ShiftW-1:0] line1_shift    [3],
+    input sch_smp_t                line0_a        [2][3],
+    input sch_smp_t                line0_b        [3][2],
+    input sch_smp_t                line0_c        [2][3][2],
+    input sch_smp_t                line0_x        [3][2],
+    input sch_smp_t                rec0_next      [2][3][2],
+    input sch_smp_t                error0_next    [2][3][2],
+    input sch_smp_t                line1_a        [2][3],
+    input sch_smp_t                line1_b        [2][3][2],
+    input sch_smp_t                line1_c        [2][3][2],
+    input sch_smp_t                line1_x        [3][2],
+    input sch_smp_t                rec1_next      [2][3][2],
+    input sch_smp_t                error1_next    [2][3][2]
+);
+
+  localparam int NbrW = $bits(sch_tag_t) + $bits(sch_blk_t) + QpW + 3 + 1 + $bits(sch_kctx_t);
+
+  // ===========================================================================
+  // Handshakes
+  // ===========================================================================
+
+  sch_hs_chk #(
+      .WIDTH(NbrW)
+  ) u_nbr_hs_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(nbr_valid),
+      .ready(nbr_ready),
+      .data ({nbr_tag, nbr_pix, nbr_qp, nbr_pred, nbr_above_valid, nbr_k})
+  );
+
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !nbr_ready)
+  else $error("%m: nbr ready high in reset");
+
+  a_launch_held :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> held)
+  else $error("%m: launch without a waiting block");
+
+  a_launch_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |=> !launch [* 3])
+  else $error("%m: launches closer than four clocks");
+
+  a_done_offset :
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##7 done)
+  else $error("%m: no result six clocks after launch");
+
+  a_done_known :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown(
+      {cost, distortion, code, recon}
+  ))
+  else $error("%m: unknown result");
+
+  // ===========================================================================
+  // Neighbourhood contract
+  // ===========================================================================
+
+  a_above_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->
+      nbr_above_valid == (nbr_tag.row != '0))
+  else $error("%m: above_valid %0d in block row %0d", nbr_above_valid, nbr_tag.row);
+
+  a_predictor :
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->
+      nbr_pred inside {[3'd1 : 3'd7]} && (nbr_above_valid || nbr_pred == 3'd1))
+  else $error("%m: predictor %0d", nbr_pred);
+
+  a_qp_range :
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |-> nbr_qp <= qp_max(depth10))
+  else $error("%m: QP %0d above QP_MAX", nbr_qp);
+
+  // ===========================================================================
+  // Loop invariants
+  // ===========================================================================
+
+  function automatic logic within_bound(sch_smp_t source, sch_smp_t rec, logic [ShiftW-1:0] shift);
+    int error;
+    int bound;
+    error = int'(source) - int'(rec);
+    if (error < 0) error = -error;
+    bound = (shift == '0) ? 0 : 1 << (int'(shift) - 1);
+    return error <= bound;
+  endfunction
+
+  // Every sample of both hypotheses stays within the DPCM error bound.
+  logic bound_ok0;
+  logic bound_ok1;
+
+  always_comb begin
+    bound_ok0 = 1'b1;
+    bound_ok1 = 1'b1;
+    for (int hyp = 0; hyp < 2; hyp++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        for (int column = 0; column < 2; column++) begin
+          bound_ok0 &= within_bound(
+              step0_src[comp][column], step0_rec[hyp][comp][column], step0_shift[comp]
+          );
+          bound_ok1 &= within_bound(
+              step1_src[comp][column], step1_rec[hyp][comp][column], step1_shift[comp]
+          );
+        end
+      end
+    end
+  end
+
+  a_bound_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n) |at[4:1] |-> bound_ok0)
+  else $error("%m: line 0 sample beyond the DPCM error bound");
+
+  a_bound_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n) |at[5:2] |-> bound_ok1)
+  else $error("%m: line 1 sample beyond the DPCM error bound");
+
+  // Each step against the predictor, quantizer and reconstruction of the
+  // format, for both hypotheses and all components
+  function automatic logic step_matches(logic [2:0] index, logic [ShiftW-1:0] shift, sch_smp_t a,
+                                        sch_smp_t b0, sch_smp_t c0, sch_smp_t x0, sch_smp_t b1,
+                                        sch_smp_t c1, sch_smp_t x1, sch_smp_t rec0, sch_smp_t rec1,
+                                        sch_smp_t error0, sch_smp_t error1, int comp, logic wide);
+    sch_smp_t   pred;
+    sch_smp_t   rec;
+    sch_level_t level;
+    logic       same;
+    pred  = dpcm_predict(index, a, b0, c0, comp, wide);
+    level = quant_pow2(x0 - pred, shift);
+    rec   = recon_pow2(pred, level, shift, comp, wide);
+    same  = rec == rec0 && error0 == x0 - pred;
+    pred  = dpcm_predict(index, rec, b1, c1, comp, wide);
+    level = quant_pow2(x1 - pred, shift);
+    return same && recon_pow2(pred, level, shift, comp, wide) == rec1 && error1 == x1 - pred;
+  endfunction
+
+  logic reference_ok0;
+  logic reference_ok1;
+
+  always_comb begin
+    reference_ok0 = 1'b1;
+    reference_ok1 = 1'b1;
+    for (int hyp = 0; hyp < 2; hyp++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        reference_ok0 &= step_matches(
+            line0_pred,
+            line0_shift[comp],
+            line0_a[hyp][comp],
+            line0_b[comp][0],
+            line0_c[hyp][comp][0],
+            line0_x[comp][0],
+            line0_b[comp][1],
+            line0_c[hyp][comp][1],
+            line0_x[comp][1],
+            rec0_next[hyp][comp][0],
+            rec0_next[hyp][comp][1],
+            error0_next[hyp][comp][0],
+            error0_next[hyp][comp][1],
+            comp,
+            depth10
+        );
+        reference_ok1 &= step_matches(
+            line1_pred,
+            line1_shift[comp],
+            line1_a[hyp][comp],
+            line1_b[hyp][comp][0],
+            line1_c[hyp][comp][0],
+            line1_x[comp][0],
+            line1_b[hyp][comp][1],
+            line1_c[hyp][comp][1],
+            line1_x[comp][1],
+            rec1_next[hyp][comp][0],
+            rec1_next[hyp][comp][1],
+            error1_next[hyp][comp][0],
+            error1_next[hyp][comp][1],
+            comp,
+            depth10
+        );
+      end
+    end
+  end
+
+  a_reference_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n) line0_active |-> reference_ok0)
+  else $error("%m: line 0 step differs from the reference predictor and quantizer");
+
+  a_reference_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n) line1_active |-> reference_ok1)
+  else $error("%m: line 1 step differs from the reference predictor and quantizer");
+
+  // Without a left neighbour both hypotheses are the same block.
+  a_hypotheses_agree0 :
+  assert property (@(posedge clk) disable iff (!rst_n) |at[4:1] && step0_seg_first |->
+      step0_rec[0] == step0_rec[1] && step0_level[0] == step0_level[1])
+  else $error("%m: hypotheses differ on line 0 at a segment start");
+
+  a_hypotheses_agree1 :
+  assert property (@(posedge clk) disable iff (!rst_n) |at[5:2] && step1_seg_first |->
+      step1_rec[0] == step1_rec[1] && step1_level[0] == step1_level[1])
+  else $error("%m: hypotheses differ on line 1 at a segment start");
+
+  a_cost_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) done |->
+      32'(cost) == 32'(code.hdr_len) + 32'(code.comp[0].len[0]) + 32'(code.comp[0].len[1]) +
+      32'(code.comp[0].len[2]) + 32'(code.comp[0].len[3]) + 32'(code.comp[1].len[0]) +
+      32'(code.comp[1].len[1]) + 32'(code.comp[1].len[2]) + 32'(code.comp[1].len[3]) +
+      32'(code.comp[2].len[0]) + 32'(code.comp[2].len[1]) + 32'(code.comp[2].len[2]) +
+      32'(code.comp[2].len[3]))
+  else $error("%m: cost %0d is not the sum of the header and group lengths", cost);
+
+endmodule
