@@ -40,3 +40,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/sch_decide_chk.sv" -match "*'held'*"
 
 // The neighbourhood store reads only the position fields of a fed-back tag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sch_fb_if.sv" -match "*'tag'*"
+
+// The neighbourhood interface carries the whole source block record, and no
+// evaluator on it needs the two-value flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sch_nbr_if.sv" -match "*'two'*"

@@ -66,14 +66,14 @@ module sch_decide
     return FullW'(value);
   endfunction
 
-  logic             depth10;
-  logic [  QpW-1:0] qp_ceiling;
-  logic [CostW-1:0] cap;
-  logic [      9:0] block_budget;
+  logic           depth10;
+  logic [QpW-1:0] qp_ceiling;
+  logic [    1:0] rate;
+  logic [    9:0] block_budget;
 
   assign depth10      = SCH_HAS_10BIT && cfg.fmt.depth10;
   assign qp_ceiling   = qp_max(depth10);
-  assign cap          = CostW'(cost_cap(rate_index(depth10, cfg.fmt.bpp)));
+  assign rate         = 2'(rate_index(depth10, cfg.fmt.bpp));
   assign block_budget = 10'(cfg.fmt.bpp) << 4;
 
   function automatic logic [QpW-1:0] qp_of_fullness(logic signed [FullW-1:0] fullness);
@@ -369,7 +369,8 @@ module sch_decide
         logic cap_ok;
         exact_ok = !(CAND_PRESENT[CandTwo] && bank_offered[CandTwo][bank_at[0]]) ||
             bank_distortion[index][bank_at[0]] == '0;
-        cap_ok = !adaptive_mode(sch_mode_e'(index)) || bank_cost[index][bank_at[0]] <= cap;
+        cap_ok = !adaptive_mode(sch_mode_e'(index)) ||
+            bank_cost[index][bank_at[0]] <= CostW'(cost_cap(rate, block_qp));
         product[index] <= ProductW'(block_lambda) * ProductW'(bank_cost[index][bank_at[0]]);
         base_ok[index] <= CAND_PRESENT[index] && index != CandDpcm &&
             bank_offered[index][bank_at[0]] && exact_ok && cap_ok &&
@@ -547,7 +548,9 @@ module sch_decide
     if (at[6]) begin
       logic signed [FullW-1:0] full_before;
       dpcm_product <= ProductW'(late_lambda) * ProductW'(loop.cost);
-      dpcm_ok <= loop.cost <= cap && $signed(
+      dpcm_ok <= loop.cost <= CostW'(cost_cap(
+          rate, late_qp
+      )) && $signed(
           RoomW'(loop.cost)
       ) <= room_now && (!late_qualifying || loop.distortion == '0);
       if (late_first) begin

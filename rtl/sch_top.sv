@@ -68,8 +68,8 @@ module sch_top
     output logic        pslverr
 );
 
-  // Candidates wired to the decision: midpoint and two-color
-  localparam logic [NumModes-1:0] CandPresent = 5'b11000;
+  // Candidates wired to the decision
+  localparam logic [NumModes-1:0] CandPresent = SCH_HAS_BP ? 5'b11111 : 5'b11011;
 
   // ---------------------------------------------------------------------------
   // Interfaces
@@ -101,7 +101,32 @@ module sch_top
       .clk  (clk),
       .rst_n(rst_n)
   );
-  sch_cand_if cand_dpcm (
+  sch_blk_if blk_mp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_nbr_if nbr_xform (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_nbr_if nbr_dpcm (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_nbr_if nbr_bp (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_loop_if loop (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  sch_fb_if fb (
       .clk  (clk),
       .rst_n(rst_n)
   );
@@ -234,44 +259,74 @@ module sch_top
       .blk   (blk.src)
   );
 
+  sch_enc_nbr #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT),
+      .SCH_HAS_BP   (SCH_HAS_BP)
+  ) u_enc_nbr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (enc_cfg.dst),
+      .blk  (blk.dst),
+      .fb   (fb.dst),
+      .xform(nbr_xform.src),
+      .dpcm (nbr_dpcm.src),
+      .bp   (nbr_bp.src),
+      .mp   (blk_mp.src)
+  );
+
   sch_ev_mp #(
       .SCH_HAS_10BIT(SCH_HAS_10BIT)
   ) u_ev_mp (
       .clk  (clk),
       .rst_n(rst_n),
-      .blk  (blk.dst),
+      .blk  (blk_mp.dst),
       .cfg  (enc_cfg.dst),
       .mid  (cand_mid.src),
       .two  (cand_two.src)
   );
 
-  // Transform, DPCM and block prediction candidates are not built yet
-  assign cand_xform.valid = 1'b0;
-  assign cand_xform.tag = '0;
-  assign cand_xform.qp = '0;
-  assign cand_xform.offered = 1'b0;
-  assign cand_xform.distortion = '0;
-  assign cand_xform.cost = '0;
-  assign cand_xform.code = '0;
-  assign cand_xform.recon = '0;
+  sch_ev_xform #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT)
+  ) u_ev_xform (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .nbr  (nbr_xform.dst),
+      .cfg  (enc_cfg.dst),
+      .cand (cand_xform.src)
+  );
 
-  assign cand_dpcm.valid = 1'b0;
-  assign cand_dpcm.tag = '0;
-  assign cand_dpcm.qp = '0;
-  assign cand_dpcm.offered = 1'b0;
-  assign cand_dpcm.distortion = '0;
-  assign cand_dpcm.cost = '0;
-  assign cand_dpcm.code = '0;
-  assign cand_dpcm.recon = '0;
+  if (SCH_HAS_BP) begin : g_bp
+    sch_ev_bp #(
+        .SCH_HAS_10BIT(SCH_HAS_10BIT)
+    ) u_ev_bp (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .nbr  (nbr_bp.dst),
+        .cfg  (enc_cfg.dst),
+        .cand (cand_bp.src)
+    );
+  end else begin : g_no_bp
+    // the store never offers a block here, and the decision never takes one
+    assign nbr_bp.ready       = 1'b0;
+    assign cand_bp.valid      = 1'b0;
+    assign cand_bp.tag        = '0;
+    assign cand_bp.qp         = '0;
+    assign cand_bp.offered    = 1'b0;
+    assign cand_bp.distortion = '0;
+    assign cand_bp.cost       = '0;
+    assign cand_bp.code       = '0;
+    assign cand_bp.recon      = '0;
+  end
 
-  assign cand_bp.valid = 1'b0;
-  assign cand_bp.tag = '0;
-  assign cand_bp.qp = '0;
-  assign cand_bp.offered = 1'b0;
-  assign cand_bp.distortion = '0;
-  assign cand_bp.cost = '0;
-  assign cand_bp.code = '0;
-  assign cand_bp.recon = '0;
+  sch_ev_dpcm #(
+      .SCH_HAS_10BIT(SCH_HAS_10BIT)
+  ) u_ev_dpcm (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .nbr  (nbr_dpcm.dst),
+      .cfg  (enc_cfg.dst),
+      .loop (loop.dpcm)
+  );
 
   sch_decide #(
       .SCH_HAS_10BIT(SCH_HAS_10BIT),
@@ -281,13 +336,14 @@ module sch_top
       .clk  (clk),
       .rst_n(rst_n),
       .xform(cand_xform.dst),
-      .dpcm (cand_dpcm.dst),
       .bp   (cand_bp.dst),
       .mid  (cand_mid.dst),
       .two  (cand_two.dst),
+      .loop (loop.decide),
       .cfg  (enc_cfg.dst),
       .code (chosen.src),
-      .rec  (enc_rec.src)
+      .rec  (enc_rec.src),
+      .fb   (fb.src)
   );
 
   sch_ent_enc #(

@@ -46,6 +46,7 @@ bind sch_decide sch_decide_chk #(
     .rec_tag      (rec.tag),
     .rec_mode     (rec.mode),
     .rec_qp       (rec.qp),
+    .chosen_qp    (chosen_qp),
     .rec_pix      (rec.pix),
     .fb_valid     (fb.valid),
     .fb_tag       (fb.tag),

@@ -49,6 +49,7 @@ module sch_decide_chk
     input sch_tag_t                            rec_tag,
     input sch_mode_e                           rec_mode,
     input logic      [                QpW-1:0] rec_qp,
+    input logic      [                QpW-1:0] chosen_qp,
     input sch_blk_t                            rec_pix,
     input logic                                fb_valid,
     input sch_tag_t                            fb_tag,
@@ -201,7 +202,7 @@ module sch_decide_chk
   assert property (@(posedge clk) disable iff (!rst_n) at8 |->
       chosen_mode inside {ModeMid, ModeTwo} ||
       32'(chosen_cost) <= cost_cap(
-      rate_index(depth10, fmt_bpp)
+      rate_index(depth10, fmt_bpp), chosen_qp
   ))
   else $error("%m: adaptive block of %0d bits above the cost cap", chosen_cost);
 
