@@ -13,9 +13,8 @@ TB_LONG ?= 0
 
 # Encoder modes the scoreboards expect, as a mask of the model's modes
 # (1 transform, 2 DPCM, 4 block prediction, 8 midpoint, 16 flat/two-color).
-# The encoder offers midpoint and flat/two-color so far. Set 31 once it
-# offers every mode, and every scenario without a mask of its own follows.
-TB_MODES ?= 24
+# Every scenario without a mask of its own follows it.
+TB_MODES ?= 31
 
 # =============================================================================
 # Test definitions

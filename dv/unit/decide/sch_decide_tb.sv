@@ -198,6 +198,7 @@ module sch_decide_tb
     sch_code_t code;
     sch_mode_e mode;
     sch_blk_t pix;
+    logic [2:0][3:0][KW-1:0] k_given;
   } expect_t;
 
   typedef struct {
@@ -401,13 +402,17 @@ module sch_decide_tb
         longint'(reserve_t) <= budget;
   endfunction
 
-  // Cost cap of the format: twice the block budget for the adaptive modes
-  function automatic longint cost_limit();
-    return 32 * longint'(cfg.fmt.bpp);
+  // Cost cap of the format: the raw block cost 16 (3N + 2) up to QP N - 2,
+  // three block budgets above
+  function automatic longint cost_limit(input int block_qp);
+    int depth;
+    depth = depth10 ? 10 : 8;
+    if (block_qp <= depth - 2) return 16 * (3 * depth + 2);
+    return 48 * longint'(cfg.fmt.bpp);
   endfunction
 
-  function automatic bit under_cap(input int index, input longint cost);
-    return !(index inside {CandXform, CandDpcm, CandBp}) || cost <= cost_limit();
+  function automatic bit under_cap(input int index, input longint cost, input int block_qp);
+    return !(index inside {CandXform, CandDpcm, CandBp}) || cost <= cost_limit(block_qp);
   endfunction
 
   // k a block leaves in its column and the QP of block n + 8, written out
@@ -437,7 +442,7 @@ module sch_decide_tb
           length = depth10 ? 13 : 11;
         end
         result.k[comp][group] = (chosen.mode inside {ModeXform, ModeDpcm, ModeBp}) ?
-            KW'(length) : chosen.code.comp[comp].k[group];
+            KW'(length) : chosen.k_given[comp][group];
       end
     end
     full = (chosen.tag.n == '0) ? longint'(reserve_t) : full_reference[chosen.tag.slice_col];
@@ -518,6 +523,13 @@ module sch_decide_tb
         item[index].distortion = '0;
       end
     end
+
+    // Every evaluator gets the block's k from the neighbourhood store. The
+    // midpoint and two-color codes carry none, so theirs stay random.
+    for (int comp = 0; comp < 3; comp++) begin
+      item[CandXform].code.comp[comp].k = item[CandDpcm].code.comp[comp].k;
+      item[CandBp].code.comp[comp].k    = item[CandDpcm].code.comp[comp].k;
+    end
     item[CandMid].offered = 1'b1;
     item[CandMid].cost    = CostW'(chance(70) ? mid_cost(rate) : pick(1, reserve_f));
     item[CandTwo].offered = qualifying;
@@ -574,7 +586,7 @@ module sch_decide_tb
     // the edge candidate can reach.
     edge_index = -1;
     edge_delta = 0;
-    if (style == 2 && room >= 1 && room < cost_limit()) begin
+    if (style == 2 && room >= 1 && room < cost_limit(int'(qp))) begin
       for (int attempt = 0; attempt < 8 && edge_index < 0; attempt++) begin
         int index;
         index = $urandom() % 3;
@@ -603,7 +615,7 @@ module sch_decide_tb
       if (!usable(index) || !item[index].offered) continue;
       if (qualifying && item[index].distortion != 0) continue;
       if (!fits(used_before, longint'(item[index].cost), tag)) continue;
-      if (!under_cap(index, item[index].cost)) continue;
+      if (!under_cap(index, item[index].cost, int'(qp))) continue;
       if (chosen < 0 || weight(item[index], lambda) < best) begin
         chosen = index;
         best   = weight(item[index], lambda);
@@ -619,7 +631,7 @@ module sch_decide_tb
       if (index != chosen && usable(
               index
           ) && item[index].offered && (!qualifying || item[index].distortion == 0) && under_cap(
-              index, item[index].cost
+              index, item[index].cost, int'(qp)
           ) && fits(
               used_before, longint'(item[index].cost), tag
           ) && weight(
@@ -649,8 +661,11 @@ module sch_decide_tb
     expected.tag = tag;
     expected.cost = item[chosen].cost;
     expected.code = item[chosen].code;
+    for (int comp = 0; comp < 3; comp++) begin
+      expected.k_given[comp] = item[CandDpcm].code.comp[comp].k;
+    end
     expected.mode = sch_mode_e'(chosen);
-    expected.pix = item[chosen].recon;
+    expected.pix  = item[chosen].recon;
     case (chosen)
       CandMid: expected.qp = qp_max(depth10);
       CandTwo: expected.qp = '0;

@@ -325,7 +325,7 @@ extern "C" void loop_block(int index, int* qp, int* pred, int* above_valid, int*
     const SchTraceMode& candidate = block.mode[mode];
     const bool adaptive = mode <= SCH_MODE_BP;
     const bool other_rules = (!qualifying || candidate.dist == 0) &&
-                             (!adaptive || candidate.bits <= sch_cost_cap(frame.cfg));
+                             (!adaptive || candidate.bits <= sch_cost_cap(frame.cfg, block.qp_rc));
     if (candidate.offered && other_rules &&
         block.used_before + candidate.bits + reserve > frame.budget)
       *limited = 1;
