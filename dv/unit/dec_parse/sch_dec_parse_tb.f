@@ -1,5 +1,6 @@
 rtl/sch_pkg.sv
 rtl/sch_pred_pkg.sv
+rtl/sch_xform_pkg.sv
 rtl/sch_rd_if.sv
 rtl/sch_cfg_if.sv
 rtl/sch_ctl_if.sv
@@ -19,6 +20,10 @@ rtl/sch_dec_parse_fetch.sv
 rtl/sch_dec_parse_seq.sv
 rtl/sch_dec_parse_demux.sv
 rtl/sch_dec_parse.sv
+rtl/sch_dec_recon_pkg.sv
+rtl/sch_dec_recon_above.sv
+rtl/sch_dec_recon_prep.sv
+rtl/sch_dec_recon_wave.sv
 rtl/sch_dec_recon.sv
 rtl/sch_dec_out.sv
 rtl/chk/sch_hs_chk.sv
@@ -30,6 +35,7 @@ rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_chk.sv
+rtl/chk/sch_dec_recon_above_chk.sv
 rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_out_bind.sv
