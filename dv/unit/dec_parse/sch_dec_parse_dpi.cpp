@@ -16,6 +16,7 @@ namespace {
 struct Frame {
   SchConfig cfg;
   std::vector<uint8_t> mem;
+  std::vector<uint32_t> decoded;
   std::vector<BlockInfo> blocks;
   std::vector<SchDecTrace> trace;  // coding order
   std::vector<int> first;  // index of block 0 of each slice
@@ -176,11 +177,11 @@ extern "C" void sch_dp_set_byte(int address, int value) {
 // Decodes the memory image with traces. Returns the number of blocks.
 extern "C" int sch_dp_decode() {
   Frame& f = frame();
-  std::vector<uint32_t> decoded;
+  f.decoded.clear();
   f.blocks.clear();
   f.trace.clear();
   f.overrun = false;
-  sch_decode_trace(f.cfg, f.mem, decoded, &f.blocks, &f.trace, &f.overrun);
+  sch_decode_trace(f.cfg, f.mem, f.decoded, &f.blocks, &f.trace, &f.overrun);
 
   const int slices = sch_spr(f.cfg) * sch_sr(f.cfg);
   f.first.assign(size_t(slices), -1);
@@ -256,4 +257,21 @@ extern "C" int sch_dp_trace_group_bits(int i, int comp, int group) {
   if (i < 0 || size_t(i) >= f.trace.size() || comp < 0 || comp > 2 || group < 0 || group > 3)
     return -1;
   return f.trace[size_t(i)].group_bits[comp][group];
+}
+
+// Reconstruction word of pixel i of trace block index, packed as
+// sch_pack_ycocg; returns -1 when out of range
+extern "C" int sch_dp_trace_recon(int i, int pixel) {
+  const Frame& f = frame();
+  if (i < 0 || size_t(i) >= f.trace.size() || pixel < 0 || pixel > 15) return -1;
+  return int(f.trace[size_t(i)].recon[pixel]);
+}
+
+// Decoded RGB pixel of the frame; returns -1 when out of range
+extern "C" int sch_dp_pixel(int x, int y) {
+  const Frame& f = frame();
+  if (x < 0 || y < 0 || x >= f.cfg.frame_w || y >= f.cfg.frame_h) return -1;
+  const size_t index = size_t(y) * size_t(f.cfg.frame_w) + size_t(x);
+  if (index >= f.decoded.size()) return -1;
+  return int(f.decoded[index]);
 }
