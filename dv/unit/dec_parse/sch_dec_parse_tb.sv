@@ -906,6 +906,7 @@ module sch_dec_parse_tb #(
         last  = col;
       end
       ModeBp: begin
+        if (!SCH_HAS_BP) return 1'b0;
         first = 8 * col + entry.code.offset - 16;
         last  = first + 7;
         first = first < 0 ? 0 : (first > 8 * blocks - 1 ? 8 * blocks - 1 : first) / 8;
@@ -1014,8 +1015,8 @@ module sch_dec_parse_tb #(
             entry.tag.frame_last   = entry.tag.row_last && r == Sr - 1;
             entry.code             = slice_codes[r*Spr+c][j*blocks+col];
             entry                  = rebuild(entry, expected.size());
-            block_at[block_key(r * Spr + c, j * blocks + col)] = expected.size();
             if (entry.wide) wide_blocks++;
+            block_at[block_key(r*Spr+c, j*blocks+col)] = expected.size();
             if (entry.code.mode == ModeBp) frame_bp_blocks++;
             if (entry.code.mode == ModeDpcm) dpcm_blocks++;
             if (entry.code.qp != QP_INIT) qp_moved++;
@@ -1027,14 +1028,15 @@ module sch_dec_parse_tb #(
             for (int i = 0; i < 16; i++) begin
               int t;
               int index;
+              int modelled;
               index = (2 * (r * Segments + j) + i / 8) * FRAME_W + 8 * (x0 + col) + i % 8;
               t = entry.y[i] - (entry.cg[i] >>> 1);
               image_g[index] = clamp_pixel(entry.cg[i] + t);
               image_b[index] = clamp_pixel(t - (entry.co[i] >>> 1));
               image_r[index] = clamp_pixel(t - (entry.co[i] >>> 1) + entry.co[i]);
               image_block[index] = expected.size();
-              if ((image_r[index] | image_g[index] << 10 | image_b[index] << 20)
-                  != sch_dp_pixel(index % FRAME_W, index / FRAME_W)) begin
+              modelled = sch_dp_pixel(index % FRAME_W, index / FRAME_W);
+              if ((image_r[index] | image_g[index] << 10 | image_b[index] << 20) != modelled) begin
                 $fatal(1, "pixel %0d,%0d: colour conversion disagrees with the model",
                        index % FRAME_W, index / FRAME_W);
               end
@@ -1247,15 +1249,17 @@ module sch_dec_parse_tb #(
     if (differs && entry.wide) begin
       wide_recs++;
       excused[recs_seen] = 1'b1;
-      $display("INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) has a level above %0d bits, pixels not compared",
-               recs_seen, entry.tag.slice, entry.tag.n, ValW);
+      $display(
+          "INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) has a level above %0d bits, pixels not compared",
+          recs_seen, entry.tag.slice, entry.tag.n, ValW);
       return;
     end
     if (differs && reads_excused(entry)) begin
       carried_recs++;
       excused[recs_seen] = 1'b1;
-      $display("INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) reads a block with a level above %0d bits, pixels not compared",
-               recs_seen, entry.tag.slice, entry.tag.n, ValW);
+      $display(
+          "INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) reads a block with a level above %0d bits, pixels not compared",
+          recs_seen, entry.tag.slice, entry.tag.n, ValW);
       return;
     end
     for (int i = 0; i < 16; i++) begin
