@@ -259,11 +259,12 @@ extern "C" int sch_dp_trace_group_bits(int i, int comp, int group) {
   return f.trace[size_t(i)].group_bits[comp][group];
 }
 
-// Reconstruction word of pixel i of trace block index, packed as
-// sch_pack_ycocg; returns -1 when out of range
+// Reconstruction of one pixel of trace block i, packed by sch_pack_ycocg.
+// Every packed value is a legal word, so the caller checks i with
+// sch_dp_trace first.
 extern "C" int sch_dp_trace_recon(int i, int pixel) {
   const Frame& f = frame();
-  if (i < 0 || size_t(i) >= f.trace.size() || pixel < 0 || pixel > 15) return -1;
+  if (i < 0 || size_t(i) >= f.trace.size() || pixel < 0 || pixel > 15) return 0;
   return int(f.trace[size_t(i)].recon[pixel]);
 }
 
