@@ -130,10 +130,11 @@ the output sends one beat of four pixels per clock from its ring.
 
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
-the AXI ready signals. It then fills the mux output queues (two entries), the
-balance and segment FIFOs (four entries), the step register, the coder, the
-decision and the evaluator, and reaches the block queue of the ingest (three
-entries). The block reader stops, the ring fills and ``s_axis_tready`` falls.
+the AXI ready signals. It then fills the mux output queues (two commands and
+eight beats), the balance and segment FIFOs (four entries), the step
+register, the coder, the decision and the evaluator, and reaches the block
+queue of the ingest (three entries). The block reader stops, the ring fills
+and ``s_axis_tready`` falls.
 In the decoder, backpressure starts at ``m_axis_tready``. The output ring
 fills, reconstruction stops, and step 3 of the parser waits for room in its
 two-entry block queue. The lookahead then stops consuming, the read windows
@@ -289,6 +290,14 @@ clock, cannot be placed there. It is taken into a short burst register, one
 word a clock with the header first, and written as a burst of one or two
 beats with the strobes of its six bytes.
 
+Commands leave through a two-entry queue and beats through an eight-entry
+queue. The agent sends the beats of a zero fill on the same AXI write data
+channel as the data, so a 16-beat fill holds the channel for 16 clocks. The
+deeper beat queue lets a window burst leave the window during that time, so
+the window keeps room for the substream that runs ahead. With two entries a
+narrow last slice, whose zero fills take about a third of the channel, held
+the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
+
 7.5 Zero fill and marks
 -----------------------
 
@@ -301,7 +310,10 @@ clocks apart, because each holds one of the agent's eight outstanding bursts
 for a whole memory round trip and back-to-back fills would stall the data
 bursts behind them. The row mark (``WrRowEnd``) waits for the last short
 burst, so that it follows every write of the row, and the frame mark
-(``WrFrameEnd``) follows the last row mark.
+(``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
+only the fill and marks that its segment ends, one a clock, and the next
+segment end may close the other bank in the clock of the last push. A slice
+of one block row then costs no clock beyond its own flush.
 
 At most two slice rows are open in the mux, from a row's first segment to its
 row mark. A segment that starts a third row waits. The agent tracks only four

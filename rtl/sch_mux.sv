@@ -12,6 +12,7 @@ module sch_mux
     parameter int SEGMENT_DEPTH = 4,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
     parameter int OUTPUT_DEPTH  = 2,
+    parameter int BEAT_DEPTH    = 8,
     parameter int ROWS_IN_FLIGHT = 2
 ) (
     input logic           clk,
@@ -386,7 +387,7 @@ module sch_mux
 
   sch_fifo #(
       .WIDTH(BeatEntryW),
-      .DEPTH(OUTPUT_DEPTH)
+      .DEPTH(BEAT_DEPTH)
   ) u_beat_queue (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -206,10 +206,14 @@ module sch_mux_comb
   logic                  end_row;
   logic                  end_frame;
   post_e                 post_step;
+  logic                  post_last;
 
   assign open_now = mode[current] == BankIdle && seg_valid && !seg.last && !frame_hold &&
       !(seg.row_first && rows_open >= RowsW'(ROWS_IN_FLIGHT));
-  assign close_now = running && &done && seg_valid && seg.last && mode[!current] == BankIdle;
+  // A segment may close in the clock in which the other bank finishes its
+  // last post step.
+  assign close_now = running && &done && seg_valid && seg.last &&
+      (mode[!current] == BankIdle || (flush_bank != current && post_last));
   assign seg_ready = open_now || close_now;
 
   always_comb begin
@@ -459,6 +463,26 @@ module sch_mux_comb
       !(engine == EngineBank && engine_bank == flush_bank);
   assign zero_first = slot_clear_beat(end_slot);
 
+  // Post steps with nothing to push are skipped in the same clock, so a bank
+  // that only ends a segment is idle one clock after its flush.
+  logic  zero_needed;
+  post_e post_now;
+  logic  post_more;
+
+  assign zero_needed = end_slice && zero_first < slice_beats;
+
+  always_comb begin
+    post_now = post_step;
+    if (post_now == PostZero && !zero_needed) begin
+      post_now = PostRow;
+    end
+    if (post_now == PostRow && !end_row) begin
+      post_now = PostFrame;
+    end
+    post_more = (post_now == PostZero && (end_row || end_frame)) ||
+        (post_now == PostRow && end_frame);
+  end
+
   // The row mark waits for the last short burst, so it follows every write.
   always_comb begin
     zero_push_valid = 1'b0;
@@ -469,12 +493,12 @@ module sch_mux_comb
     zero_push.beats = slice_beats - zero_first;
     post_wait       = 1'b0;
     if (mode[flush_bank] == BankPost) begin
-      case (post_step)
-        PostZero: zero_push_valid = end_slice && zero_first < slice_beats;
+      case (post_now)
+        PostZero: zero_push_valid = 1'b1;
         PostRow: begin
           zero_push.kind  = ZeroRowEnd;
-          post_wait       = end_row && short_valid;
-          zero_push_valid = end_row && !short_valid;
+          post_wait       = short_valid;
+          zero_push_valid = !short_valid;
         end
         default: begin
           zero_push.kind  = ZeroFrameEnd;
@@ -483,6 +507,7 @@ module sch_mux_comb
       endcase
     end
     post_next = mode[flush_bank] == BankPost && !post_wait && (!zero_push_valid || zero_push_ready);
+    post_last = post_next && !post_more;
   end
 
   always_ff @(posedge clk) begin
@@ -493,6 +518,11 @@ module sch_mux_comb
       current   <= 1'b0;
       post_step <= PostZero;
     end else begin
+      if (post_last) begin
+        mode[flush_bank] <= BankIdle;
+      end else if (post_next) begin
+        post_step <= (post_now == PostZero) ? PostRow : PostFrame;
+      end
       if (open_now) begin
         mode[current] <= BankRun;
       end
@@ -503,13 +533,6 @@ module sch_mux_comb
       if (flush_done) begin
         mode[flush_bank] <= BankPost;
         post_step        <= PostZero;
-      end
-      if (post_next) begin
-        case (post_step)
-          PostZero: post_step <= PostRow;
-          PostRow:  post_step <= PostFrame;
-          default:  mode[flush_bank] <= BankIdle;
-        endcase
       end
     end
   end
@@ -536,7 +559,7 @@ module sch_mux_comb
       if (close_now && seg.frame_last) begin
         frame_hold <= 1'b1;
       end
-      if (post_next && post_step == PostFrame && end_frame) begin
+      if (post_next && post_now == PostFrame && end_frame) begin
         frame_end_sent <= 1'b1;
       end
       if (frame_end_sent && zero_idle && engine == EngineIdle) begin
