@@ -154,10 +154,12 @@ Unit                         Kept per slice column                     Storage
 ===========================  ========================================  ======================
 Decision                     Bits used so far in the slice (26 bits)   ``sch_ram_sp``, 32
                                                                        words, in flops
-Mux slot model               Fill count of each substream, next slot,  Flops, 30 entries
-                             room left in the budget
-Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Flops, 30 entries each
-                             bit count, waiting slots and their count
+Mux slot model               Fill count of each substream, next slot,  ``sch_ram_sp``, with
+                             room left in the budget (79 bits)         three banks in flops
+Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Same word as the slot
+                             bit count, waiting slots and their count  model
+                             (97 bits for H, 118 bits for each
+                             component)
 Parser fetch                 Read row, read beat, read done,           Flops, 32 entries
                              allocated, landed and freed lines, next
                              slice base, consumer row and base
@@ -171,6 +173,10 @@ Parser read buffer           Read window of the slice column           RAM (sect
 The decision reads its context in the multiply stage and writes it back on
 release, so the next block of the same slice, which launches at least one
 clock later, reads the updated count.
+
+The mux keeps the slot model and the four funnels of a slice column together
+as one context of 530 bits, which is held in a bank register while the
+column's segment runs and is stored in the SRAM in between (section 7.2).
 
 5 RAMs
 ======
@@ -186,6 +192,7 @@ Store           Unit        Words x width  Macros
 ==============  ==========  =============  ==============================
 Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Slice contexts  decision    32 x 26        none, 832 bits in flops
+Slice contexts  mux         512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 ==============  ==========  =============  ==============================
@@ -195,8 +202,9 @@ A word of the line ring and of the raster ring holds eight YCoCg pixels of
 widest frame plus 32 words. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
-A line of the read buffer holds two beats. The design has 12 macros in every
-build.
+A line of the read buffer holds two beats. The mux context RAM is addressed
+by the slice column and the word of the context, nine 64-bit words to a
+column in a block of 16. The design has 13 macros in every build.
 
 6 Frame Sequencing
 ==================
@@ -256,18 +264,54 @@ words. A slot granted before its word is complete is kept as a waiting slot
 and filled when the word completes. At slice end every waiting slot leaves,
 with the partial word padded with zeros.
 
-7.2 Balance FIFOs
+7.2 Context store
 -----------------
 
-A step fires only when each of the four balance FIFOs and the segment FIFO
-has room. It pushes the words each substream completed, with their slot
-numbers, into that substream's balance FIFO (four entries). A segment start
+The context of a slice column is read from and written to one of three bank
+registers. A step finds its bank by the slice column, and the first block of
+a slice uses a fresh context in place of the bank's contents. A step fires
+only when its column is in a bank, so a column that has not arrived stalls
+the step register instead of reading a stale context.
+
+Slice columns follow each other in a fixed order, from the first column of
+the row (``WIN_COL0`` for a partial update, else 0) to the last and back. The
+bank that is not in use, or not wanted, is loaded with the column that comes
+two segments later, while the next column already sits in the third bank. A
+job writes the bank back to the SRAM if its context has changed since it was
+loaded, then reads the new column, nine words each way. A column whose slice
+has ended is not read, because its next segment starts a fresh slice. One
+job runs at a time and takes at most 20 clocks, which fits in a segment of
+the narrowest full slice (64 pixels, 32 clocks). A narrow last slice may be
+shorter, and its job then finishes inside the following segment. With one,
+two or three slices per row every column stays in its bank and the SRAM is
+not used. A step that finds no bank steers the next job to its own column,
+which covers a reset in mid-segment and a change of window. The state of
+the banks, the job and the open columns is reset, and the SRAM holds no state
+that is trusted after a reset.
+
+The banks and the SRAM are shown in the following table.
+
+=====================  =====================================================
+Item                   Content
+=====================  =====================================================
+Bank (three)           530-bit context, slice column, ready and changed flags
+Open columns           One bit per slice column, set while its slice runs
+SRAM word              64 bits, address ``{slice column, word}``
+=====================  =====================================================
+
+7.3 Balance FIFOs
+-----------------
+
+A step fires only when its context is in a bank and each of the four balance
+FIFOs and the segment FIFO has room. It pushes the words each substream
+completed, with their slot numbers, into that substream's balance FIFO (four
+entries). A segment start
 pushes a record with the restart slot, which is the lower of the next slot
 and the oldest waiting component slot, and a segment end pushes one with the
 next slot. The FIFOs let the substreams run unevenly against the write
 combiner.
 
-7.3 Line windows
+7.4 Line windows
 ----------------
 
 The write combiner has two banks, each a window of eight lines. A line holds
@@ -282,7 +326,7 @@ the other bank opens the next segment. A flushing bank drops a head beat
 without strobes instead of sending it empty. Flush bursts go first, then
 window bursts, short bursts, zero fills and marks.
 
-7.4 Late words
+7.5 Late words
 --------------
 
 A word whose first beat has already left the window, or leaves in the same
@@ -298,7 +342,7 @@ the window keeps room for the substream that runs ahead. With two entries a
 narrow last slice, whose zero fills take about a third of the channel, held
 the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
 
-7.5 Zero fill and marks
+7.6 Zero fill and marks
 -----------------------
 
 At slice end the window zeroes the rest of the last line. The beats from the
@@ -320,7 +364,7 @@ row mark. A segment that starts a third row waits. The agent tracks only four
 open rows and holds a write that would open a fifth, and that held write would
 otherwise block the row marks queued behind zero fills.
 
-7.6 Agent write side
+7.7 Agent write side
 --------------------
 
 The agent takes commands into a two-entry queue, passes them through the

@@ -37,6 +37,7 @@ rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv
 rtl/sch_mux_slots.sv
 rtl/sch_mux_funnel.sv
+rtl/sch_mux_context.sv
 rtl/sch_mux_window.sv
 rtl/sch_mux_comb.sv
 rtl/sch_mux_zero.sv

@@ -115,22 +115,53 @@ module sch_mux
   logic [    CompCount-1:0][CompQueueDepth-1:0][WordW-1:0] comp_words;
   logic [    CompCount-1:0][CompQueueDepth-1:0][SlotW-1:0] comp_slots;
 
+  // ===========================================================================
+  // Context store
+  // ===========================================================================
+
+  localparam int ContextW = $bits(sch_mux_ctx_t);
+
+  sch_mux_ctx_t                 held_context;
+  sch_mux_ctx_t                 next_context;
+  logic                         context_found;
+  logic         [SliceColW-1:0] last_col;
+
+  assign last_col = cfg.win.partial ? cfg.win.win_col1 : cfg.fmt.spr - 1'b1;
+
+  sch_mux_context #(
+      .WIDTH(ContextW)
+  ) u_context (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .first_col    (first_col),
+      .last_col     (last_col),
+      .held         (held),
+      .held_col     (held_col),
+      .fire         (fire),
+      .segment_start(segment_start),
+      .segment_end  (segment_end),
+      .slice_end    (slice_end),
+      .frame_end    (held_frame_last && segment_end),
+      .updated      (next_context),
+      .found        (context_found),
+      .current      (held_context)
+  );
+
   sch_mux_slots #(
       .SCH_HAS_10BIT(SCH_HAS_10BIT)
   ) u_slots (
-      .clk        (clk),
-      .fire       (fire),
-      .slice_col  (held_col),
-      .slice_start(slice_start),
-      .step       (held_step),
-      .hdr_len    (held_hdr_len),
-      .len        (held_len),
-      .budget     (cfg.fmt.budget),
-      .depth10    (cfg.fmt.depth10),
-      .grant      (grant),
-      .first_slot (first_slot),
-      .slot_before(slot_before),
-      .slot_after (slot_after)
+      .held_context(held_context.slots),
+      .next_context(next_context.slots),
+      .slice_start (slice_start),
+      .step        (held_step),
+      .hdr_len     (held_hdr_len),
+      .len         (held_len),
+      .budget      (cfg.fmt.budget),
+      .depth10     (cfg.fmt.depth10),
+      .grant       (grant),
+      .first_slot  (first_slot),
+      .slot_before (slot_before),
+      .slot_after  (slot_after)
   );
 
   sch_mux_funnel #(
@@ -138,9 +169,8 @@ module sch_mux
       .LENGTH_WIDTH(HdrLenW),
       .QUEUE_DEPTH (HdrQueueDepth)
   ) u_hdr_funnel (
-      .clk         (clk),
-      .fire        (fire),
-      .slice_col   (held_col),
+      .held_context(held_context.hdr),
+      .next_context(next_context.hdr),
       .slice_start (slice_start),
       .slice_end   (slice_end),
       .chunk       (held_hdr),
@@ -160,9 +190,8 @@ module sch_mux
         .LENGTH_WIDTH(GroupLenW),
         .QUEUE_DEPTH (CompQueueDepth)
     ) u_funnel (
-        .clk         (clk),
-        .fire        (fire),
-        .slice_col   (held_col),
+        .held_context(held_context.comp[c]),
+        .next_context(next_context.comp[c]),
         .slice_start (slice_start),
         .slice_end   (slice_end),
         .chunk       (held_data[c]),
@@ -209,7 +238,7 @@ module sch_mux
   logic         [    SegW-1:0]                                seg_data;
   sch_mux_seg_t                                               seg_entry;
 
-  assign fire = held && &push_ready && seg_push_ready;
+  assign fire = held && context_found && &push_ready && seg_push_ready;
 
   logic [HdrEntryW-1:0] hdr_in;
   logic [HdrEntryW-1:0] hdr_out;

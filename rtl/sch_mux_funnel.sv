@@ -10,20 +10,19 @@ module sch_mux_funnel
     parameter int LENGTH_WIDTH = GroupLenW,
     parameter int QUEUE_DEPTH  = CompQueueDepth
 ) (
-    input  logic                               clk,
-    input  logic                               fire,
-    input  logic [   SliceColW-1:0]            slice_col,
-    input  logic                               slice_start,
-    input  logic                               slice_end,
-    input  logic [  CHUNK_BITS-1:0]            chunk,
-    input  logic [LENGTH_WIDTH-1:0]            length,
-    input  logic [             1:0]            grant,
-    input  logic [       SlotW-1:0]            first_slot,
-    output logic                               oldest_valid,
-    output logic [       SlotW-1:0]            oldest_slot,
-    output logic [ QueueCountW-1:0]            word_count,
-    output logic [ QUEUE_DEPTH-1:0][WordW-1:0] words,
-    output logic [ QUEUE_DEPTH-1:0][SlotW-1:0] slots
+    input  logic [funnel_ctx_bits(QUEUE_DEPTH)-1:0]            held_context,
+    output logic [funnel_ctx_bits(QUEUE_DEPTH)-1:0]            next_context,
+    input  logic                                               slice_start,
+    input  logic                                               slice_end,
+    input  logic [                  CHUNK_BITS-1:0]            chunk,
+    input  logic [                LENGTH_WIDTH-1:0]            length,
+    input  logic [                             1:0]            grant,
+    input  logic [                       SlotW-1:0]            first_slot,
+    output logic                                               oldest_valid,
+    output logic [                       SlotW-1:0]            oldest_slot,
+    output logic [                 QueueCountW-1:0]            word_count,
+    output logic [                 QUEUE_DEPTH-1:0][WordW-1:0] words,
+    output logic [                 QUEUE_DEPTH-1:0][SlotW-1:0] slots
 );
 
   localparam int JoinedW = QUEUE_DEPTH * WordW;
@@ -37,19 +36,11 @@ module sch_mux_funnel
     logic [QueueCountW-1:0]            waiting;
   } context_t;
 
-  context_t contexts[MaxSlicesPerRow];
   context_t current;
   context_t updated;
 
-  always_comb begin
-    if (slice_start) begin
-      current = '0;
-    end else if (32'(slice_col) < MaxSlicesPerRow) begin
-      current = contexts[slice_col];
-    end else begin
-      current = '0;
-    end
-  end
+  assign current      = slice_start ? '0 : context_t'(held_context);
+  assign next_context = updated;
 
   assign oldest_valid = current.waiting != '0;
   assign oldest_slot  = current.waiting_slots[0];
@@ -152,12 +143,6 @@ module sch_mux_funnel
       end
     end
     updated.waiting = QueueCountW'(kept - WaitingW'(leaving));
-  end
-
-  always_ff @(posedge clk) begin
-    if (fire) begin
-      contexts[slice_col] <= updated;
-    end
   end
 
 endmodule

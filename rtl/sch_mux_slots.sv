@@ -8,34 +8,26 @@ module sch_mux_slots
 #(
     parameter bit SCH_HAS_10BIT = 1'b1
 ) (
-    input  logic                                clk,
-    input  logic                                fire,
-    input  logic [SliceColW-1:0]                slice_col,
-    input  logic                                slice_start,
-    input  logic [          1:0]                step,
-    input  logic [  HdrLenW-1:0]                hdr_len,
-    input  logic [CompCount-1:0][GroupLenW-1:0] len,
-    input  logic [  BudgetW-1:0]                budget,
-    input  logic                                depth10,
-    output logic [ SubCount-1:0][          1:0] grant,
-    output logic [ SubCount-1:0][    SlotW-1:0] first_slot,
-    output logic [    SlotW-1:0]                slot_before,
-    output logic [    SlotW-1:0]                slot_after
+    input  sch_mux_slot_ctx_t                                held_context,
+    output sch_mux_slot_ctx_t                                next_context,
+    input  logic                                             slice_start,
+    input  logic              [          1:0]                step,
+    input  logic              [  HdrLenW-1:0]                hdr_len,
+    input  logic              [CompCount-1:0][GroupLenW-1:0] len,
+    input  logic              [  BudgetW-1:0]                budget,
+    input  logic                                             depth10,
+    output logic              [ SubCount-1:0][          1:0] grant,
+    output logic              [ SubCount-1:0][    SlotW-1:0] first_slot,
+    output logic              [    SlotW-1:0]                slot_before,
+    output logic              [    SlotW-1:0]                slot_after
 );
 
   localparam int MaxGrant = 1 + 2 * CompCount;
   localparam int GrantSumW = 3;
   localparam int FillSumW = FillW + 1;
 
-  typedef struct packed {
-    logic [SubCount-1:0][FillW-1:0] fill;
-    logic [SlotW-1:0]               next;
-    logic [BudgetW-1:0]             room;
-  } context_t;
-
-  context_t contexts[MaxSlicesPerRow];
-  context_t current;
-  context_t updated;
+  sch_mux_slot_ctx_t current;
+  sch_mux_slot_ctx_t updated;
 
   // ===========================================================================
   // Context of the step's slice
@@ -46,10 +38,8 @@ module sch_mux_slots
       current.fill = '0;
       current.next = '0;
       current.room = budget;
-    end else if (32'(slice_col) < MaxSlicesPerRow) begin
-      current = contexts[slice_col];
     end else begin
-      current = '0;
+      current = held_context;
     end
   end
 
@@ -126,12 +116,7 @@ module sch_mux_slots
     end
   end
 
-  assign slot_after = updated.next;
-
-  always_ff @(posedge clk) begin
-    if (fire) begin
-      contexts[slice_col] <= updated;
-    end
-  end
+  assign slot_after   = updated.next;
+  assign next_context = updated;
 
 endmodule

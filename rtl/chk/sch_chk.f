@@ -19,6 +19,7 @@ rtl/chk/sch_regs_chk.sv
 rtl/chk/sch_mux_chk.sv
 rtl/chk/sch_mux_comb_chk.sv
 rtl/chk/sch_mux_window_chk.sv
+rtl/chk/sch_mux_context_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv

@@ -92,3 +92,18 @@ bind sch_mux_window sch_mux_window_chk #(
     .port_above(port_above),
     .filled    (filled)
 );
+
+bind sch_mux_context sch_mux_context_chk u_sch_mux_context_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .fire     (fire),
+    .found    (found),
+    .hit      (hit),
+    .ready    (ready),
+    .home     (home),
+    .start    (start),
+    .capture  (capture),
+    .ram_en   (ram_en),
+    .ram_we   (ram_we),
+    .job_owner(job_owner)
+);
