@@ -25,6 +25,8 @@ module sch_mux_tb
   localparam int ScenarioSkew = 8;
   localparam int ScenarioOverrun = 9;
   localparam int ScenarioRows = 10;
+  localparam int ScenarioContext = 11;
+  localparam int ScenarioContextReset = 12;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -218,6 +220,17 @@ module sch_mux_tb
         last_w = 64;
         sr = 30;
       end
+      ScenarioContext, ScenarioContextReset: begin
+        // every count of slices per row in turn, a narrow last slice, several
+        // segments per slice
+        depth = 10;
+        bpp = 10;
+        slice_w = 64;
+        slice_h = 2 * $urandom_range(4, 2);
+        spr = frames_made % 30 + 1;
+        last_w = 8 * $urandom_range(8, 1);
+        sr = $urandom_range(2, 1);
+      end
       ScenarioOverrun: begin
         slice_w = 64 + 8 * $urandom_range(4);
         slice_h = 2;
@@ -244,7 +257,7 @@ module sch_mux_tb
   function automatic mixture pick_mixture();
     mixture mix = new();
     case (SCENARIO)
-      ScenarioNarrow, ScenarioNarrow8: begin
+      ScenarioNarrow, ScenarioNarrow8, ScenarioContext, ScenarioContextReset: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileTypical] = 1;
         mix.spend = 1.0;
@@ -552,7 +565,8 @@ module sch_mux_tb
 
 
   function automatic void new_phase();
-    if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge) begin
+    if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
+        SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -766,8 +780,24 @@ module sch_mux_tb
   int zero_waits = 0;
   int queue_stalls = 0;
 
+  int context_misses = 0;
+  int context_writes = 0;
+  int context_reads = 0;
+  int context_resets = 0;
+  int segment_resets = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (u_dut.u_context.engine != u_dut.u_context.EngineIdle) context_resets++;
+      if (u_dut.u_context.run_open) segment_resets++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (u_dut.held && !u_dut.context_found) context_misses++;
+      if (u_dut.u_context.ram_en && u_dut.u_context.ram_we) context_writes++;
+      if (u_dut.u_context.ram_en && !u_dut.u_context.ram_we) context_reads++;
       if (u_dut.u_comb.choose_run && !u_dut.u_comb.bank_full[u_dut.u_comb.current]) forced_bursts++;
       if (u_dut.u_comb.choose_run && u_dut.u_comb.bank_full[u_dut.u_comb.current]) full_bursts++;
       if (u_dut.u_comb.choose_flush) flush_bursts++;
@@ -792,6 +822,7 @@ module sch_mux_tb
     $display("START sch_mux_tb: scenario %0d, 10-bit %0b, seed %0d", SCENARIO, SCH_HAS_10BIT, seed);
 
     if (SCENARIO == ScenarioReset) reset_odds = 700;
+    else if (SCENARIO == ScenarioContextReset) reset_odds = 400;
     else if (SCENARIO == ScenarioRandom) reset_odds = 20000;
     reset_armed = reset_odds != 0;
 
@@ -851,6 +882,19 @@ module sch_mux_tb
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
     if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
+    $display(
+        "context store: %0d words written, %0d read, %0d cycles with a step waiting for its context",
+        context_writes, context_reads, context_misses);
+    $display("resets: %0d inside a segment, %0d during a context write-back or load",
+             segment_resets, context_resets);
+    if (SCENARIO == ScenarioContext) begin
+      if (context_misses != 0) fail($sformatf("%0d steps waited for a context", context_misses));
+      if (context_writes == 0 || context_reads == 0) fail("the context SRAM was never used");
+    end
+    if (SCENARIO == ScenarioReset && segment_resets == 0) fail("no reset came inside a segment");
+    if (SCENARIO == ScenarioContextReset && context_resets == 0) begin
+      fail("no reset came during a context write-back or load");
+    end
 
     if (SCENARIO == ScenarioSkew && forced_bursts == 0) begin
       fail("the skewed scenario forced no window burst");
