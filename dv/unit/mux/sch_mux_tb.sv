@@ -786,11 +786,15 @@ module sch_mux_tb
   int context_resets = 0;
   int segment_resets = 0;
 
+  bit reset_before = 1'b1;
+
+  // each reset counted once, on its first edge
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n && !reset_before) begin
       if (u_dut.u_context.engine != u_dut.u_context.EngineIdle) context_resets++;
       if (u_dut.u_context.run_open) segment_resets++;
     end
+    reset_before = !rst_n;
   end
 
   always @(posedge clk) begin
