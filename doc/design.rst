@@ -267,27 +267,29 @@ with the partial word padded with zeros.
 7.2 Context store
 -----------------
 
-The context of a slice column is read from and written to one of three bank
+The running segment reads and updates its context in one of three bank
 registers. A step finds its bank by the slice column, and the first block of
 a slice uses a fresh context in place of the bank's contents. A step fires
 only when its column is in a bank, so a column that has not arrived stalls
 the step register instead of reading a stale context.
 
 Slice columns follow each other in a fixed order, from the first column of
-the row (``WIN_COL0`` for a partial update, else 0) to the last and back. The
-bank that is not in use, or not wanted, is loaded with the column that comes
-two segments later, while the next column already sits in the third bank. A
-job writes the bank back to the SRAM if its context has changed since it was
-loaded, then reads the new column, nine words each way. A column whose slice
-has ended is not read, because its next segment starts a fresh slice. One
-job runs at a time and takes at most 20 clocks, which fits in a segment of
-the narrowest full slice (64 pixels, 32 clocks). A narrow last slice may be
-shorter, and its job then finishes inside the following segment. With one,
-two or three slices per row every column stays in its bank and the SRAM is
-not used. A step that finds no bank steers the next job to its own column,
-which covers a reset in mid-segment and a change of window. The state of
-the banks, the job and the open columns is reset, and the SRAM holds no state
-that is trusted after a reset.
+the row (``WIN_COL0`` for a partial update, else 0) to the last and back.
+While one bank runs, the next column already sits in the second bank and the
+third bank is loaded with the column after it. A job writes the third bank
+back to the SRAM if its context changed since it was loaded, then reads the
+new column, nine words each way. A column whose slice has ended is not read,
+because its next segment starts a fresh slice. One job runs at a time and
+takes at most 20 clocks, which fits in a segment of the narrowest full slice
+(64 pixels, 32 clocks). A narrow last slice may be shorter, and its job then
+finishes inside the following segment. With one, two or three slices per row
+every column stays in its bank and the SRAM is not used. A write-back always
+ends before the next job reads, so a column that is written back and read
+again soon after is never read stale.
+
+A step that finds no bank steers the next job to its own column, which
+covers a reset in mid-segment and a change of window. The banks, the job and
+the open columns are reset, and nothing in the SRAM is trusted after a reset.
 
 The banks and the SRAM are shown in the following table.
 

@@ -202,7 +202,7 @@ module sch_mux_comb
   logic                  flush_has;
   logic  [ BeatOffW-1:0] flush_end;
   logic  [    SlotW-1:0] end_slot;
-  logic                  end_slice;
+  logic                  end_zero;
   logic                  end_row;
   logic                  end_frame;
   post_e                 post_step;
@@ -237,7 +237,7 @@ module sch_mux_comb
     if (!rst_n) begin
       flush_bank <= 1'b0;
       flush_has  <= 1'b0;
-      end_slice  <= 1'b0;
+      end_zero   <= 1'b0;
       end_row    <= 1'b0;
       end_frame  <= 1'b0;
     end else if (close_now) begin
@@ -245,7 +245,7 @@ module sch_mux_comb
       flush_slice <= run_slice;
       flush_row   <= run_row;
       end_slot    <= seg.slot;
-      end_slice   <= seg.slice_last;
+      end_zero    <= seg.slice_last && slot_clear_beat(seg.slot) < slice_beats;
       end_row     <= seg.row_last;
       end_frame   <= seg.frame_last;
       if (seg.slice_last) begin
@@ -465,15 +465,13 @@ module sch_mux_comb
 
   // Post steps with nothing to push are skipped in the same clock, so a bank
   // that only ends a segment is idle one clock after its flush.
-  logic  zero_needed;
   post_e post_now;
   logic  post_more;
 
-  assign zero_needed = end_slice && zero_first < slice_beats;
 
   always_comb begin
     post_now = post_step;
-    if (post_now == PostZero && !zero_needed) begin
+    if (post_now == PostZero && !end_zero) begin
       post_now = PostRow;
     end
     if (post_now == PostRow && !end_row) begin
