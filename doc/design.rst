@@ -43,8 +43,9 @@ Decision        ``sch_decide``                      Join of the candidates, budg
 Coder           ``sch_ent_enc``                     Block code to one header chunk and four
                                                     groups per component, as four steps
 Mux             ``sch_mux``, ``sch_mux_slots``,     Encoder slot model, 48-bit word funnels,
-                ``sch_mux_funnel``,                 write combining into strobed bursts, zero
-                ``sch_mux_window``,                 fill, row and frame marks
+                ``sch_mux_funnel``,                 slice contexts in SRAM, write combining
+                ``sch_mux_context``,                into strobed bursts, zero fill, row and
+                ``sch_mux_window``,                 frame marks
                 ``sch_mux_comb``,
                 ``sch_mux_zero``, ``sch_mux_pkg``
 Memory agent    ``sch_fm_agent``,                   AXI4 write and read paths, slice
