@@ -119,12 +119,12 @@ module sch_mux
   // Context store
   // ===========================================================================
 
-  localparam int ContextW = $bits(sch_mux_ctx_t);
+  localparam int ContextW = $bits(sch_mux_context_t);
 
-  sch_mux_ctx_t                 held_context;
-  sch_mux_ctx_t                 next_context;
-  logic                         context_found;
-  logic         [SliceColW-1:0] last_col;
+  sch_mux_context_t                 held_context;
+  sch_mux_context_t                 next_context;
+  logic                             context_found;
+  logic             [SliceColW-1:0] last_col;
 
   assign last_col = cfg.win.partial ? cfg.win.win_col1 : cfg.fmt.spr - 1'b1;
 

@@ -10,19 +10,19 @@ module sch_mux_funnel
     parameter int LENGTH_WIDTH = GroupLenW,
     parameter int QUEUE_DEPTH  = CompQueueDepth
 ) (
-    input  logic [funnel_ctx_bits(QUEUE_DEPTH)-1:0]            held_context,
-    output logic [funnel_ctx_bits(QUEUE_DEPTH)-1:0]            next_context,
-    input  logic                                               slice_start,
-    input  logic                                               slice_end,
-    input  logic [                  CHUNK_BITS-1:0]            chunk,
-    input  logic [                LENGTH_WIDTH-1:0]            length,
-    input  logic [                             1:0]            grant,
-    input  logic [                       SlotW-1:0]            first_slot,
-    output logic                                               oldest_valid,
-    output logic [                       SlotW-1:0]            oldest_slot,
-    output logic [                 QueueCountW-1:0]            word_count,
-    output logic [                 QUEUE_DEPTH-1:0][WordW-1:0] words,
-    output logic [                 QUEUE_DEPTH-1:0][SlotW-1:0] slots
+    input  logic [funnel_context_bits(QUEUE_DEPTH)-1:0]            held_context,
+    output logic [funnel_context_bits(QUEUE_DEPTH)-1:0]            next_context,
+    input  logic                                                   slice_start,
+    input  logic                                                   slice_end,
+    input  logic [                      CHUNK_BITS-1:0]            chunk,
+    input  logic [                    LENGTH_WIDTH-1:0]            length,
+    input  logic [                                 1:0]            grant,
+    input  logic [                           SlotW-1:0]            first_slot,
+    output logic                                                   oldest_valid,
+    output logic [                           SlotW-1:0]            oldest_slot,
+    output logic [                     QueueCountW-1:0]            word_count,
+    output logic [                     QUEUE_DEPTH-1:0][WordW-1:0] words,
+    output logic [                     QUEUE_DEPTH-1:0][SlotW-1:0] slots
 );
 
   localparam int JoinedW = QUEUE_DEPTH * WordW;

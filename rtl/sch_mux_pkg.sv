@@ -38,29 +38,29 @@ package sch_mux_pkg;
     logic [SubCount-1:0][FillW-1:0] fill;
     logic [SlotW-1:0]               next;
     logic [BudgetW-1:0]             room;
-  } sch_mux_slot_ctx_t;
+  } sch_mux_slot_context_t;
 
   typedef struct packed {
     logic [PartialW-1:0]                 partial;
     logic [PartialCountW-1:0]            partial_bits;
     logic [HdrQueueDepth-1:0][SlotW-1:0] waiting_slots;
     logic [QueueCountW-1:0]              waiting;
-  } sch_mux_hdr_ctx_t;
+  } sch_mux_hdr_context_t;
 
   typedef struct packed {
     logic [PartialW-1:0]                  partial;
     logic [PartialCountW-1:0]             partial_bits;
     logic [CompQueueDepth-1:0][SlotW-1:0] waiting_slots;
     logic [QueueCountW-1:0]               waiting;
-  } sch_mux_comp_ctx_t;
+  } sch_mux_comp_context_t;
 
   typedef struct packed {
-    sch_mux_slot_ctx_t                 slots;
-    sch_mux_hdr_ctx_t                  hdr;
-    sch_mux_comp_ctx_t [CompCount-1:0] comp;
-  } sch_mux_ctx_t;
+    sch_mux_slot_context_t                 slots;
+    sch_mux_hdr_context_t                  hdr;
+    sch_mux_comp_context_t [CompCount-1:0] comp;
+  } sch_mux_context_t;
 
-  function automatic int funnel_ctx_bits(int depth);
+  function automatic int funnel_context_bits(int depth);
     return PartialW + PartialCountW + depth * SlotW + QueueCountW;
   endfunction
 

@@ -8,26 +8,26 @@ module sch_mux_slots
 #(
     parameter bit SCH_HAS_10BIT = 1'b1
 ) (
-    input  sch_mux_slot_ctx_t                                held_context,
-    output sch_mux_slot_ctx_t                                next_context,
-    input  logic                                             slice_start,
-    input  logic              [          1:0]                step,
-    input  logic              [  HdrLenW-1:0]                hdr_len,
-    input  logic              [CompCount-1:0][GroupLenW-1:0] len,
-    input  logic              [  BudgetW-1:0]                budget,
-    input  logic                                             depth10,
-    output logic              [ SubCount-1:0][          1:0] grant,
-    output logic              [ SubCount-1:0][    SlotW-1:0] first_slot,
-    output logic              [    SlotW-1:0]                slot_before,
-    output logic              [    SlotW-1:0]                slot_after
+    input  sch_mux_slot_context_t                                held_context,
+    output sch_mux_slot_context_t                                next_context,
+    input  logic                                                 slice_start,
+    input  logic                  [          1:0]                step,
+    input  logic                  [  HdrLenW-1:0]                hdr_len,
+    input  logic                  [CompCount-1:0][GroupLenW-1:0] len,
+    input  logic                  [  BudgetW-1:0]                budget,
+    input  logic                                                 depth10,
+    output logic                  [ SubCount-1:0][          1:0] grant,
+    output logic                  [ SubCount-1:0][    SlotW-1:0] first_slot,
+    output logic                  [    SlotW-1:0]                slot_before,
+    output logic                  [    SlotW-1:0]                slot_after
 );
 
   localparam int MaxGrant = 1 + 2 * CompCount;
   localparam int GrantSumW = 3;
   localparam int FillSumW = FillW + 1;
 
-  sch_mux_slot_ctx_t current;
-  sch_mux_slot_ctx_t updated;
+  sch_mux_slot_context_t current;
+  sch_mux_slot_context_t updated;
 
   // ===========================================================================
   // Context of the step's slice
