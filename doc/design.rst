@@ -55,15 +55,19 @@ Memory agent    ``sch_fm_agent``,                   AXI4 write and read paths, s
                 ``sch_fm_agent_rows``
 Parser          ``sch_dec_parse``,                  Decoder frame start, read windows,
                 ``sch_dec_parse_fetch``,            lookahead, decoder slot model, header and
-                ``sch_dec_parse_buffer``,           group parsing
-                ``sch_dec_parse_seq``,
+                ``sch_dec_parse_buffer``,           group parsing, k context and rate
+                ``sch_dec_parse_seq``,              control
                 ``sch_dec_parse_demux``,
                 ``sch_dec_parse_step``,
                 ``sch_dec_parse_group``,
                 ``sch_dec_parse_header``,
+                ``sch_dec_parse_rate``,
                 ``sch_dec_parse_pkg``
-Reconstruction  ``sch_dec_recon``                   Samples of midpoint and two-color blocks,
-                                                    midpoint grey for the others
+Reconstruction  ``sch_dec_recon``,                  Samples of every mode, DPCM wavefront,
+                ``sch_dec_recon_above``,            line pair above in RAM with a window in
+                ``sch_dec_recon_prep``,             registers
+                ``sch_dec_recon_wave``,
+                ``sch_dec_recon_pkg``
 Output          ``sch_dec_out``                     Block-to-raster ring, inverse colour
                                                     transform, AXI4-Stream output
 Shared          ``sch_pkg``, ``sch_fifo``,          Widths and arithmetic, flop FIFO, RAM
@@ -126,8 +130,11 @@ packing stage. The mux takes one step a clock, and the agent moves one beat
 a clock on each AXI data channel.
 
 The decoder mirrors this. The parser completes one step per clock and so one
-block per four clocks. Reconstruction registers one block per transfer, and
-the output sends one beat of four pixels per clock from its ring.
+block per four clocks. With DPCM in every block of 64-pixel slices at 10 bpp
+it takes 4.00 clocks per block from the first block to the last, as measured
+by ``make run-dec_parse_dpcm_rate``. Reconstruction takes every block through
+four steps of its wavefront, one step per clock, and the output sends one beat
+of four pixels per clock from its ring.
 
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
@@ -169,6 +176,9 @@ Parser demux                 Slot grant of the next step, header and   Flops, 30
                              fill counts, bits left, byte offset,
                              window base
 Parser read buffer           Read window of the slice column           RAM (section 5)
+Parser rate control          Fullness (16 bits), QP of the last eight  Flops, 32 entries
+                             blocks, block count modulo 8 and a flag
+                             for the first eight blocks
 ===========================  ========================================  ======================
 
 The decision reads its context in the multiply stage and writes it back on
@@ -188,24 +198,27 @@ most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
 number of 512-word rows, and from 512x64 macros otherwise. The instances are
 listed in the following table.
 
-==============  ==========  =============  ==============================
-Store           Unit        Words x width  Macros
-==============  ==========  =============  ==============================
-Line ring       ingest      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Slice contexts  decision    32 x 26        none, 832 bits in flops
-Slice contexts  mux         512 x 64       1 x ``RM_IHPSG13_1P_512x64``
-Read buffer     parser      512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Raster ring     output      1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
-==============  ==========  =============  ==============================
+=================  ==============  =============  ==============================
+Store              Unit            Words x width  Macros
+=================  ==============  =============  ==============================
+Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Slice contexts     decision        32 x 26        none, 832 bits in flops
+Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
+Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+k context          parser          240 x 48       1 x ``RM_IHPSG13_1P_256x48``
+Line pair above    reconstruction  480 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
+=================  ==============  =============  ==============================
 
-A word of the line ring and of the raster ring holds eight YCoCg pixels of
-32 bits, which is one line of a block. The line ring holds two lines of the
+A word of the line ring, of the line pair above and of the raster ring holds
+eight YCoCg pixels of 32 bits, which is one line of a block. The line ring holds two lines of the
 widest frame plus 32 words. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
-A line of the read buffer holds two beats. The mux context RAM is addressed
-by the slice column and the word of the context, nine 64-bit words to a
-column in a block of 16. The design has 13 macros in every build.
+A line of the read buffer holds two beats. A word of the k context holds the
+k of every component and group of one block column of the frame. The mux
+context RAM is addressed by the slice column and the word of the context,
+nine 64-bit words to a column in a block of 16.
 
 6 Frame Sequencing
 ==================
@@ -410,7 +423,8 @@ so the step always reads its head of seven slots from a register.
 ----------------
 
 One step serves four parsers side by side, the header funnel and the Y, Co
-and Cg funnels. Each funnel pulls its granted slots from the head and drops
+and Cg funnels. The code lengths of each group come from the k of the step,
+which is held in a register of its own. Each funnel pulls its granted slots from the head and drops
 the bits its last step consumed while it fills. The Golomb-Rice code starts
 of a group follow each other as one-hot vectors, so each code costs an AND-OR
 instead of a shift and an add. A short substream reads zeros past its fill,
@@ -420,11 +434,150 @@ The demux keeps the running context and the next segment's context in
 registers, and writes the running one back to the per-column store at the
 end of its segment.
 
-8.4 Reconstruction and output
------------------------------
+8.4 k context and rate control
+------------------------------
 
-Reconstruction rebuilds midpoint and two-color blocks and gives every other
-block the component midpoints. The output writes each block as two ring words
+Every block row of the frame visits the block columns 0 to FRAME_W / 8 - 1
+in order, whatever the number of slices per row. The k context is therefore
+one word per block column of the frame, and a block reads the word that the
+block above it wrote. Block row 0 of a slice uses the default k of its QP, so
+the store is never cleared.
+
+The QP and the k of the next block are worked out while the current block
+parses. In the clock after a step 3 (or after frame start) the next block's
+position is derived from the current tag and the store is read at its
+column. In the following clock the QP is taken from the slice column's ring
+(``QP_INIT`` for the first eight blocks of a slice), and the k word becomes
+the store word or, in block row 0, the default k of that QP. Both are loaded
+at step 3 of the current block, which fires at least three clocks after the
+read, so the step loop sees registers only. Every parsed block carries its
+QP on ``sch_dblk_if`` and the k of each group in ``code.comp[c].k``, for
+every mode, so a midpoint or two-color block shows the k it passes on.
+
+The k that a block leaves is formed one clock after each group's values are
+decoded. The group's sum of mapped levels saturates at 16 bits, which gives
+the same ``N + 3`` limit. The word is written two clocks after the block's
+step 3, and a read always falls one clock after a step 3, so the two never
+share a clock.
+
+Rate control follows the block costs in three stages as the blocks leave
+assembly: the fullness update (from ``T`` at block 0 of the slice, clamped
+to 16 bits), the count of thresholds passed, and the table read limited to
+``QP_MAX``. The result is written to entry ``n mod 8`` of the slice column's
+8.5 Reconstruction
+------------------
+
+Reconstruction rebuilds every mode bit for bit as the slice format
+specification defines it. A block passes the stages in the following table.
+Each stage holds one block, and a block moves on when the stage after it is
+empty.
+
+==================  ===================================  ==================================
+Stage               Holds                                Work
+==================  ===================================  ==================================
+Input               Parsed block with the bit depth,     Waits for the window to align
+                    rate and frame width of its frame
+Block stage         Levels, row above around the block,  Dequantization and inverse Haar,
+                    predictor errors, Haar outputs,      block-prediction reference and
+                    samples of midpoint, two-color and   residual, DPCM predictor errors
+                    block prediction                     on Y
+Wavefront line 0    Block record and its step            Inverse core transform, rounding
+                                                         and predictor choice on the load,
+                                                         then line 0 two columns a step
+Wavefront line 1    One column pair from line 0          Line 1 one step behind line 0
+Output              Finished block                       ``pix`` and ``rec``, two RAM
+                                                         writes
+==================  ===================================  ==================================
+
+Every block spends four steps in the wavefront, one step a clock, whatever
+its mode. In step ``p`` line 0 rebuilds columns ``2p`` and ``2p + 1``, and line 1
+rebuilds the same columns in the next step, so line 1 of a block finishes
+while line 0 of the next block starts. A DPCM block chains two samples per
+line and clock. A block of another mode carries its finished samples through
+the same steps, so the left-neighbour registers always hold the last column
+of the block before in coding order. That block is the left neighbour in the
+slice except at the slice's first block column, where ``a`` and ``c`` are
+replaced by ``b``. The wavefront stops only when line 1 finishes a block while
+the output register is still full.
+
+The rate-control QP on ``dblk.qp`` sets the shifts of every mode. The block QP
+on ``rec.qp`` is ``QP_MAX`` for midpoint, 0 for two-color and the rate-control
+QP otherwise. In the build without block prediction a block-prediction block
+is given the component midpoints, and ``bp_unsupported`` pulses with its
+``rec`` pulse.
+
+Levels arrive as 14-bit mapped values (``sch_val_t``). At 10 bits a corrupted
+group can parse with ``k = 13`` to a value of up to 16 bits, which that width
+does not carry. Such a block is rebuilt from the 14 bits it receives, in
+range but not as the slice format specification gives it.
+
+8.6 Line pair above
+-------------------
+
+The line store holds one block row of the frame, two lines of 240 block
+columns. Word ``2c + l`` holds line ``l`` of block column ``c``. A finished block
+writes its two lines in the two clocks after it enters the output register,
+and writes take the single port first.
+
+Block prediction with an offset of -16 to +15 reads block columns ``c - 2`` to
+``c + 2`` of the row above, and the two on the left have already been
+overwritten by the row being rebuilt. A window of these five block columns is
+therefore kept in registers. It shifts one block column a clock. In every block
+row but the frame's first the columns come from a queue of three block
+columns, while the frame's first row and the places past the frame's right
+edge shift in placeholders. Each block row shifts in its columns and then
+two placeholders. A block in column ``c`` leaves the input stage once column
+``c + 2`` has entered the window. After the last block of a row the window
+starts the next row, which takes three shifts before its first block aligns.
+
+A reader fills the queue from the RAM, one line a clock in the clocks without
+writes. It reads block row ``r - 1`` for every block row ``r >= 1`` of the
+frame and takes a column only after the block in it has been written in the
+current frame, which it tells by a count of written blocks and a frame
+toggle. The reader starts with the first block of a frame. Three columns are
+the fewest that let a row start without a stall, because the first block of a
+row needs three columns at once while the last two blocks of the row before
+free only two reads.
+
+The window supplies the neighbours of every mode. Block prediction clamps
+its reference column to the slice in window coordinates, and the first block
+row of a slice uses the midpoints. DPCM chooses its predictor from the errors
+on the line pair above, with predictor 1 in the first block row. The
+transform predicts each half from line ``P1`` of the window.
+
+8.7 Reconstruction rate
+-----------------------
+
+The measured rates and latency are listed in the following table. Each
+figure comes from the named unit test, which fails when the rate falls below
+one block per four clocks.
+
+===================================  ==========  ============  ==========================
+Content                              Blocks      Cycles        Test
+===================================  ==========  ============  ==========================
+DPCM in every block, 30 slices of    1,920       7,685         ``dec_recon_rate_dpcm``
+64 pixels per row, 10 bpp
+Every mode, the same geometry        2,880       11,526        ``dec_recon_rate_mixed``
+One slice of 64 pixels per row,      288         1,158         ``dec_recon_rate_lone``
+10 bpp
+Slices of 64 and 8 pixels per row,   324         1,302         ``dec_recon_rate_pair``
+10 bpp
+===================================  ==========  ============  ==========================
+
+In all four tests the first block of a frame is valid on ``pix`` 9 clocks
+after its take, of which three are the window's shifts. A block in block column ``c`` of row
+``r`` needs block column ``min(c + 2, C - 1)`` of row ``r - 1`` in the window,
+where ``C`` is the frame width in blocks, and that column is read only once
+its block is written. That block lies ``C - 2`` blocks earlier in coding
+order. At most four blocks lie between the input stage and the RAM write, so
+with ``C >= 8`` (a legal frame is at least 64 pixels wide) it is always
+written in time, also while the output is held. A narrower frame would stall
+in the input stage, waiting for the window.
+
+8.8 Output
+----------
+
+The output writes each block as two ring words
 and reads the ring in raster order, reads taking the port first. It holds the
 first block row of a frame until the whole row is in, so that its two lines
 leave at one beat per clock.
@@ -471,11 +624,10 @@ they can be added without changing the units around them.
   ``CAND_PRESENT`` parameter (``5'b11000``) marks them absent, so their join
   slots count as held with nothing offered. The coder already codes the
   headers and groups of all five modes, and the parser parses them.
-* Neighbourhood store and k context. The decision and reconstruction drive
-  ``sch_rec_if`` with every reconstructed block, its mode and QP, and nothing
-  receives it yet. The coder codes the k that each group carries in its code,
-  and the parser reads every Golomb-Rice group with the default k for
-  QP_INIT.
-* Rate control. The ingest hands QP_INIT to every block as its QP, and the
-  block cost travels on ``sch_code_if`` and ``sch_dblk_if`` without being
-  used.
+* Neighbourhood store and k context in the encoder. The decision and
+  reconstruction drive ``sch_rec_if`` with every reconstructed block, its mode
+  and QP, and nothing receives it yet. The coder codes the k that each group
+  carries in its code.
+* Rate control in the encoder. The ingest hands QP_INIT to every block as its
+  QP, and the block cost travels on ``sch_code_if`` without being used. The
+  parser already mirrors rate control from the parsed costs.

@@ -31,7 +31,10 @@ rtl/sch_ingest_lbuf.sv
 rtl/sch_ingest_blocks.sv
 rtl/sch_ingest.sv
 rtl/sch_ev_mp.sv
+rtl/sch_enc_nbr_pred.sv
+rtl/sch_enc_nbr.sv
 rtl/sch_ev_xform.sv
+rtl/sch_ev_bp.sv
 rtl/sch_decide.sv
 rtl/sch_ent_enc.sv
 rtl/sch_mux_pkg.sv
@@ -55,7 +58,12 @@ rtl/sch_dec_parse_demux.sv
 rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_header.sv
 rtl/sch_dec_parse_group.sv
+rtl/sch_dec_parse_rate.sv
 rtl/sch_dec_parse.sv
+rtl/sch_dec_recon_pkg.sv
+rtl/sch_dec_recon_above.sv
+rtl/sch_dec_recon_prep.sv
+rtl/sch_dec_recon_wave.sv
 rtl/sch_dec_recon.sv
 rtl/sch_dec_out.sv
 rtl/sch_top.sv

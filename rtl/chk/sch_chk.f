@@ -5,11 +5,15 @@ rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
+rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
+rtl/chk/sch_dec_recon_above_chk.sv
 rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
+rtl/chk/sch_enc_nbr_chk.sv
 rtl/chk/sch_ev_xform_chk.sv
+rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
@@ -26,7 +30,9 @@ rtl/chk/sch_dec_recon_bind.sv
 rtl/chk/sch_decide_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
 rtl/chk/sch_ev_mp_bind.sv
+rtl/chk/sch_enc_nbr_bind.sv
 rtl/chk/sch_ev_xform_bind.sv
+rtl/chk/sch_ev_bp_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
