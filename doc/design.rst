@@ -46,8 +46,9 @@ Decision        ``sch_decide``                      Join of the candidates, deci
 Coder           ``sch_ent_enc``                     Block code to one header chunk and four
                                                     groups per component, as four steps
 Mux             ``sch_mux``, ``sch_mux_slots``,     Encoder slot model, 48-bit word funnels,
-                ``sch_mux_funnel``,                 write combining into strobed bursts, zero
-                ``sch_mux_window``,                 fill, row and frame marks
+                ``sch_mux_funnel``,                 slice contexts in SRAM, write combining
+                ``sch_mux_context``,                into strobed bursts, zero fill, row and
+                ``sch_mux_window``,                 frame marks
                 ``sch_mux_comb``,
                 ``sch_mux_zero``, ``sch_mux_pkg``
 Memory agent    ``sch_fm_agent``,                   AXI4 write and read paths, slice
@@ -144,10 +145,11 @@ of four pixels per clock from its ring.
 
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
-the AXI ready signals. It then fills the mux output queues (two entries), the
-balance and segment FIFOs (four entries), the step register, the coder, the
-decision and the evaluator, and reaches the block queue of the ingest (three
-entries). The block reader stops, the ring fills and ``s_axis_tready`` falls.
+the AXI ready signals. It then fills the mux output queues (two commands and
+eight beats), the balance and segment FIFOs (four entries), the step
+register, the coder, the decision and the evaluator, and reaches the block
+queue of the ingest (three entries). The block reader stops, the ring fills
+and ``s_axis_tready`` falls.
 In the decoder, backpressure starts at ``m_axis_tready``. The output ring
 fills, reconstruction stops, and step 3 of the parser waits for room in its
 two-entry block queue. The lookahead then stops consuming, the read windows
@@ -167,10 +169,12 @@ Unit                         Kept per slice column                     Storage
 ===========================  ========================================  ======================
 Decision                     Bits used so far in the slice (26 bits)   Flops, 32 entries
                              and fullness (16 bits)
-Mux slot model               Fill count of each substream, next slot,  Flops, 30 entries
-                             room left in the budget
-Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Flops, 30 entries each
-                             bit count, waiting slots and their count
+Mux slot model               Fill count of each substream, next slot,  ``sch_ram_sp``, with
+                             room left in the budget (79 bits)         three banks in flops
+Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Same word as the slot
+                             bit count, waiting slots and their count  model
+                             (97 bits for H, 118 bits for each
+                             component)
 Parser fetch                 Read row, read beat, read done,           Flops, 32 entries
                              allocated, landed and freed lines, next
                              slice base, consumer row and base
@@ -189,6 +193,10 @@ offsets 2 and 6 of a later block of the same slice. When the block before
 belongs to the same slice, the values come from that block's own registers
 instead (section 11.3).
 
+The mux keeps the slot model and the four funnels of a slice column together
+as one context of 530 bits, which is held in a bank register while the
+column's segment runs and is stored in the SRAM in between (section 7.2).
+
 5 RAMs
 ======
 
@@ -198,6 +206,16 @@ most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
 number of 512-word rows, and from 512x64 macros otherwise. The instances are
 listed in the following table.
 
+=================  ==============  =============  ==============================
+Store              Unit            Words x width  Macros
+=================  ==============  =============  ==============================
+Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
+Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+k context          parser          240 x 48       1 x ``RM_IHPSG13_1P_256x48``
+Line pair above    reconstruction  480 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
+=================  ==============  =============  ==============================
 
 A word of the line ring, of the line pair above and of the raster ring holds
 eight YCoCg pixels of 32 bits, which is one line of a block. The line ring holds two lines of the
@@ -205,7 +223,9 @@ widest frame plus 32 words. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
 A line of the read buffer holds two beats. A word of the k context holds the
-k of every component and group of one block column of the frame.
+k of every component and group of one block column of the frame. The mux
+context RAM is addressed by the slice column and the word of the context,
+nine 64-bit words to a column in a block of 16.
 
 6 Frame Sequencing
 ==================
@@ -265,18 +285,56 @@ words. A slot granted before its word is complete is kept as a waiting slot
 and filled when the word completes. At slice end every waiting slot leaves,
 with the partial word padded with zeros.
 
-7.2 Balance FIFOs
+7.2 Context store
 -----------------
 
-A step fires only when each of the four balance FIFOs and the segment FIFO
-has room. It pushes the words each substream completed, with their slot
-numbers, into that substream's balance FIFO (four entries). A segment start
+The running segment reads and updates its context in one of three bank
+registers. A step finds its bank by the slice column, and the first block of
+a slice uses a fresh context in place of the bank's contents. A step fires
+only when its column is in a bank, so a column that has not arrived stalls
+the step register instead of reading a stale context.
+
+Slice columns follow each other in a fixed order, from the first column of
+the row (``WIN_COL0`` for a partial update, else 0) to the last and back.
+While one bank runs, the next column already sits in the second bank and the
+third bank is loaded with the column after it. A job writes the third bank
+back to the SRAM if its context changed since it was loaded, then reads the
+new column, nine words each way. A column whose slice has ended is not read,
+because its next segment starts a fresh slice. One job runs at a time and
+takes at most 20 clocks, which fits in a segment of the narrowest full slice
+(64 pixels, 32 clocks). A narrow last slice may be shorter, and its job then
+finishes inside the following segment. With one, two or three slices per row
+every column stays in its bank and the SRAM is not used. A write-back always
+ends before the next job reads, so a column that is written back and read
+again soon after is never read stale.
+
+A step that finds no bank steers the next job to its own column, which
+covers a reset in mid-segment and a change of window. The banks, the job and
+the open columns are reset, and nothing in the SRAM is trusted after a reset.
+
+The banks and the SRAM are shown in the following table.
+
+=====================  =====================================================
+Item                   Content
+=====================  =====================================================
+Bank (three)           530-bit context, slice column, ready and changed flags
+Open columns           One bit per slice column, set while its slice runs
+SRAM word              64 bits, address ``{slice column, word}``
+=====================  =====================================================
+
+7.3 Balance FIFOs
+-----------------
+
+A step fires only when its context is in a bank and each of the four balance
+FIFOs and the segment FIFO has room. It pushes the words each substream
+completed, with their slot numbers, into that substream's balance FIFO (four
+entries). A segment start
 pushes a record with the restart slot, which is the lower of the next slot
 and the oldest waiting component slot, and a segment end pushes one with the
 next slot. The FIFOs let the substreams run unevenly against the write
 combiner.
 
-7.3 Line windows
+7.4 Line windows
 ----------------
 
 The write combiner has two banks, each a window of eight lines. A line holds
@@ -291,7 +349,7 @@ the other bank opens the next segment. A flushing bank drops a head beat
 without strobes instead of sending it empty. Flush bursts go first, then
 window bursts, short bursts, zero fills and marks.
 
-7.4 Late words
+7.5 Late words
 --------------
 
 A word whose first beat has already left the window, or leaves in the same
@@ -299,7 +357,15 @@ clock, cannot be placed there. It is taken into a short burst register, one
 word a clock with the header first, and written as a burst of one or two
 beats with the strobes of its six bytes.
 
-7.5 Zero fill and marks
+Commands leave through a two-entry queue and beats through an eight-entry
+queue. The agent sends the beats of a zero fill on the same AXI write data
+channel as the data, so a 16-beat fill holds the channel for 16 clocks. The
+deeper beat queue lets a window burst leave the window during that time, so
+the window keeps room for the substream that runs ahead. With two entries a
+narrow last slice, whose zero fills take about a third of the channel, held
+the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
+
+7.6 Zero fill and marks
 -----------------------
 
 At slice end the window zeroes the rest of the last line. The beats from the
@@ -311,14 +377,17 @@ clocks apart, because each holds one of the agent's eight outstanding bursts
 for a whole memory round trip and back-to-back fills would stall the data
 bursts behind them. The row mark (``WrRowEnd``) waits for the last short
 burst, so that it follows every write of the row, and the frame mark
-(``WrFrameEnd``) follows the last row mark.
+(``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
+only the fill and marks that its segment ends, one a clock, and the next
+segment end may close the other bank in the clock of the last push. A slice
+of one block row then costs no clock beyond its own flush.
 
 At most two slice rows are open in the mux, from a row's first segment to its
 row mark. A segment that starts a third row waits. The agent tracks only four
 open rows and holds a write that would open a fifth, and that held write would
 otherwise block the row marks queued behind zero fills.
 
-7.6 Agent write side
+7.7 Agent write side
 --------------------
 
 The agent takes commands into a two-entry queue, passes them through the
