@@ -36,8 +36,17 @@ Ingest          ``sch_ingest``,                     Input framing and repair, fr
                 ``sch_ingest_lbuf``,
                 ``sch_ingest_blocks``,
                 ``sch_ingest_pkg``
-Evaluator       ``sch_ev_mp``                       Midpoint and flat or two-color candidates
+Neighbourhood   ``sch_enc_nbr``,                    Line pair above in RAM with a sliding
+                ``sch_enc_nbr_pred``                window, DPCM predictor choice, k context,
+                                                    QP of each block from the decision's
+                                                    feedback, fork to the evaluators
+Evaluators      ``sch_ev_mp``                       Midpoint and flat or two-color candidates
                                                     with their distortion
+                ``sch_ev_xform``,                   Transform candidate: core transform and
+                ``sch_xform_pkg``                   Haar, deadzone quantizer, inverse, exact
+                                                    cost and distortion
+                ``sch_ev_bp``                       Block-prediction candidate: search of 32
+                                                    offsets, residual, cost and distortion
 DPCM evaluator  ``sch_ev_dpcm``                     In-loop DPCM under both left-neighbour
                                                     hypotheses, with cost and distortion
 Decision        ``sch_decide``                      Join of the candidates, decision rules and
@@ -93,8 +102,16 @@ Interface         From              To              Transfer unit and rate
                                                     ``dec_cfg``)
 ``sch_ctl_if``    registers and     units and       Frame control levels and one-clock event
                   units             registers       pulses
-``sch_blk_if``    ingest            evaluator       One source block (16 YCoCg pixels, tag,
-                                                    two-value flag, QP) per four clocks
+``sch_blk_if``    ingest,           neighbourhood,  One source block (16 YCoCg pixels, tag,
+                  neighbourhood     midpoint        two-value flag, QP) per four clocks
+                                    evaluator
+``sch_nbr_if``    neighbourhood     transform,      One source block per four clocks with its
+                                    DPCM and block  QP, line pair above over 40 columns,
+                                    prediction      DPCM predictor and k per component and
+                                    evaluators      group
+``sch_fb_if``     decision          neighbourhood   One decided block per pulse, with its
+                                                    reconstruction, the k it leaves and the
+                                                    QP of block n + 8, no ready
 ``sch_cand_if``   evaluators        decision        One candidate per block and mode
                                                     (offered flag, distortion, cost, code,
                                                     reconstruction)
@@ -128,8 +145,16 @@ inside the design and are flattened in ``sch_top``.
 Both pipelines run at four pixels per clock. The encoder works at one block
 per four clocks. The ring of the ingest alternates write and read slots, and
 the block reader sends the two words of a block on consecutive read slots.
-The evaluator keeps a block four clocks in its input register and sums the
-distortion of one group of four pixels a clock. The DPCM evaluator and the
+The neighbourhood store offers a block three clocks after it reaches its
+head, four at a segment start, once the blocks it depends on have been fed
+back: block n - 8 of its slice for the QP, and the blocks of the row above
+that its window and k reach. Only a frame of one slice under 80 pixels per
+row waits for them. The midpoint evaluator keeps a block four clocks in its
+input register and sums the distortion of one group of four pixels a clock.
+The transform evaluator works on one component a clock and gives its
+candidate 12 clocks after it took the block, and the block-prediction
+evaluator searches eight offsets a clock and gives its candidate 10 clocks
+after the take. The DPCM evaluator and the
 decision launch a block every four clocks and take it through a fixed
 schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
@@ -210,16 +235,23 @@ listed in the following table.
 Store              Unit            Words x width  Macros
 =================  ==============  =============  ==============================
 Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Line P0 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Line P1 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
+k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-k context          parser          240 x 48       1 x ``RM_IHPSG13_1P_256x48``
-Line pair above    reconstruction  480 x 256      4 x ``RM_IHPSG13_1P_512x64``
+k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
+Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 =================  ==============  =============  ==============================
 
-A word of the line ring, of the line pair above and of the raster ring holds
-eight YCoCg pixels of 32 bits, which is one line of a block. The line ring holds two lines of the
-widest frame plus 32 words. The raster ring holds three lines, because line 1
+A word of the line ring, of the lines above and of the raster ring holds
+eight YCoCg pixels of 32 bits, which is one line of a block. The line ring
+holds two lines of the widest frame plus 32 words. The stores indexed by block
+column are rounded up to a power of two, so that no address leaves the RAM,
+also from a random start state. The neighbourhood store keeps one RAM per line
+above, because the first block of a segment reads three columns of both lines
+while the decision writes back, which one RAM could not serve in four clocks. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
 A line of the read buffer holds two beats. A word of the k context holds the
@@ -615,10 +647,11 @@ The three builds of the interface datasheet, section 3.8, differ only in the
 parameters ``SCH_HAS_10BIT`` and ``SCH_HAS_BP`` of ``sch_top``, and the sample
 widths are the same in all of them. With ``SCH_HAS_10BIT`` low, every unit
 that reads the bit depth ties its 10-bit select low, and the legality check
-refuses 10-bit formats. With ``SCH_HAS_BP`` low, the decision never allows a
-block-prediction candidate, and reconstruction gives a block-prediction block
-the midpoints and pulses ``bp_unsupported``. The parser parses block-prediction blocks alike in
-every build. Both parameters can be read in the ``BUILD`` register.
+refuses 10-bit formats. With ``SCH_HAS_BP`` low, the block-prediction
+evaluator is not instantiated, the neighbourhood store offers it nothing, the
+decision never allows a block-prediction candidate, and reconstruction gives
+a block-prediction block the midpoints and pulses ``bp_unsupported``. The
+parser parses block-prediction blocks alike in every build. Both parameters can be read in the ``BUILD`` register.
 
 11 Mode Decision Loop
 =====================
@@ -756,22 +789,3 @@ Clocks per block at full rate       4 (target 4)    ``make run-loop_rate``
 Feedback after the last candidate   at most 11      ``make run-loop_rate``
                                     (target 12)
 ==================================  ==============  ======================
-
-12 Not Built Yet
-================
-
-The parts listed below are missing. Their interfaces are already in place, so
-they can be added without changing the units around them.
-
-* Transform, DPCM and block-prediction evaluators. Their ``sch_cand_if``
-  instances are tied off in ``sch_top`` with valid low, and the decision's
-  ``CAND_PRESENT`` parameter (``5'b11000``) marks them absent, so their join
-  slots count as held with nothing offered. The coder already codes the
-  headers and groups of all five modes, and the parser parses them.
-* Neighbourhood store and k context in the encoder. The decision and
-  reconstruction drive ``sch_rec_if`` with every reconstructed block, its mode
-  and QP, and nothing receives it yet. The coder codes the k that each group
-  carries in its code.
-* Rate control in the encoder. The ingest hands QP_INIT to every block as its
-  QP, and the block cost travels on ``sch_code_if`` without being used. The
-  parser already mirrors rate control from the parsed costs.

@@ -474,6 +474,7 @@ reset with the decoder inside a frame         dec_reset, dec_reset_left
 parse overrun on corrupted data               corrupt_any
 last slice of 8 pixels at four pixels per     throughput_1912, throughput_72
 clock
+every block mode in the encoder              rate6, rate8, rate10, full_mask
 every block mode in the decoder              decode_full
 block prediction in a build without it       bp_unsupported
 ===========================================  ==============================
@@ -484,7 +485,7 @@ block prediction in a build without it       bp_unsupported
 The present bench has the following limits.
 
 * The QP and lambda tables stay at their reset values in traffic, so rate
-  control is exercised only through ``decode_full``.
+  control runs with the reset tables only.
 * The block QP of a flat/two-color block is not compared, because the format
   defines none.
 * The error bound is checked on decoder blocks only where the source of the
@@ -509,8 +510,8 @@ The present bench has the following limits.
 * ``corrupt`` starts from frames of midpoint and flat/two-color blocks only.
 * The budget check of ``last_edge`` is applied only with transform, DPCM or
   block prediction in the mode mask, because midpoint and flat/two-color
-  never cost more than a block's share. With the mask of 24 the test prints
-  that the check was not applied.
+  never cost more than a block's share. With a mask of midpoint and
+  flat/two-color alone (24) the test prints that the check was not applied.
 * A test ends at the first event that does not arrive within its limit, so
   the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow
