@@ -148,8 +148,9 @@ the block reader sends the two words of a block on consecutive read slots.
 The neighbourhood store offers a block three clocks after it reaches its
 head, four at a segment start, once the blocks it depends on have been fed
 back: block n - 8 of its slice for the QP, and the blocks of the row above
-that its window and k reach. Only a frame of one slice under 80 pixels per
-row waits for them. The midpoint evaluator keeps a block four clocks in its
+that its window and k reach. The nearest of these lies at least ``C - 2``
+blocks back in coding order, where ``C`` is the frame width in blocks, so
+only a frame under 80 pixels wide waits for them, whatever its slices. The midpoint evaluator keeps a block four clocks in its
 input register and sums the distortion of one group of four pixels a clock.
 The transform evaluator works on one component a clock and gives its
 candidate 12 clocks after it took the block, and the block-prediction

@@ -512,11 +512,14 @@ midpoint. Because midpoint costs less than the block budget at every rate, a
 frame of noise coded in midpoint lowers the fullness from ``T``, so it only
 meets ``QP_INIT`` and ``QPT(F)`` for ``F < T``. A frame of noise is therefore
 coded in midpoint throughout when the cap stays below the cost of noise at
-those QP values. With the reset register tables these are 0 to 7, and the
-reference model codes every block of a full-scale noise frame as midpoint at
-all three rates (``model-test``). A table that reaches QP 8 at 8 bpp, QP 9
-at 6 bpp or QP 11 at 10 bpp from ``F < T`` loses this property, because
-transform then codes noise in fewer bits than the cap. The cap is higher at
+those QP values and with the ``k`` that block row 0 leaves in each column.
+With the reset register tables the reference model codes every block of a
+full-scale noise frame as midpoint at all three rates (``model-test``).
+Other tables need not keep this property. A table that reaches QP 8 at
+8 bpp, QP 9 at 6 bpp or QP 11 at 10 bpp from ``F < T`` loses it, because
+transform then codes noise in fewer bits than the cap, and so can a table
+that lets block row 0 run at a low QP, since ``k_def`` is then large and
+midpoint passes it down the column while later rows run at a higher QP. The cap is higher at
 low QP because sharp edges in mostly flat images are coded there, where the
 buffer is nearly empty and such a block can cost more than three block
 budgets in every mode but midpoint.
