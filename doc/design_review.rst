@@ -8,7 +8,9 @@ Design Review Record
 
 The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. A second review of the
-plan followed with five further cases. Each finding below gives the failing
+plan followed with five further cases, and a third review covered the
+decision loop, the neighbourhood store and the cost cap once they were
+designed. Each finding below gives the failing
 case, its severity, the fix now in the specification, and the test or run
 that covers it. Tests named ``tb_*`` are top-level tests, the others unit
 tests or the model's self-test.
@@ -159,3 +161,43 @@ each of them as listed in the following table.
        midpoint error at every rate.
      - model self-test, the error-bound check of every top-level test
        (``tb_noise``)
+
+3 Review of the Decision Loop
+=============================
+
+The reviewer worked the decision loop clock by clock, the neighbourhood
+store's dependency rule and the cost cap through concrete cases, from the
+slice format specification and the design description alone. The findings
+are listed in the following table. Both lay in statements of the documents,
+and the loop's schedule, the per-slice contexts and the reserves held in
+every case worked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A QP table whose values below ``T`` stay within 0 to 7 but run block
+       row 0 at QP 0 leaves ``k = 2`` in every column. Midpoint passes it
+       down, and in block row 1 at QP 7 transform codes most noise blocks
+       under the cap of 384 bits, so the format's claim that such tables keep
+       noise in midpoint is false.
+     - minor
+     - The format now claims the property for the reset tables only and
+       names both ways in which other tables lose it.
+     - model self-test (noise at the three rates with the reset tables),
+       ``tb_noise``
+   * - L2
+     - A 72-pixel frame with 64-pixel slices waits in the neighbourhood store
+       exactly as a 72-pixel frame of one slice does, while the design
+       description said that only frames of one slice wait.
+     - minor
+     - The description states the wait by frame width: a needed block lies at
+       least ``C - 2`` blocks back, so only frames under 80 pixels wait.
+     - ``enc_nbr_full_rate_narrow``, ``tb_throughput_72``
+
