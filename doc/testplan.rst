@@ -162,8 +162,10 @@ reconstruction        each block against the model, each block    ``enc_rec``
 Error bound           every sample of every encoder block         every pulse of
                       against its source sample, with the bound   ``enc_rec``
                       of the block's mode and block QP (slice
-                      format, section 3.9), flat and two-color
-                      exact
+                      format, section 3.9), and every block
+                      whose source qualifies as flat or
+                      two-color exact in whatever mode it is
+                      coded
 Decoder error bound   every sample of every decoder block         every pulse of
                       against the source of an expected frame     ``dec_rec``
                       it may come from, with the bound of the
@@ -317,7 +319,8 @@ min_slice                the smallest legal slice of every rate, then a       I 
                          dropped), a legal frame after it, and a refused
                          COMMIT that leaves the committed set
 flat_two                 flat and two-color images at every rate, every       F 3.8
-                         block coded flat/two-color and exact
+                         qualifying block exact in the mode the model
+                         chooses
 noise                    full-scale noise at every rate, every block that     F 3.7, S5
                          does not qualify for two-color coded as midpoint
 extremes                 10-bit samples 0 and 1,023, and colour bars          F 1.1

@@ -9,7 +9,8 @@ module sch_decide
     parameter bit                  SCH_HAS_10BIT = 1'b1,
     parameter bit                  SCH_HAS_BP    = 1'b1,
     parameter logic [NumModes-1:0] CAND_PRESENT  = 5'b11111,
-    parameter int                  OUT_DEPTH     = 4
+    parameter int                  OUT_DEPTH     = 4,
+    parameter int                  MP_DEPTH      = 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -155,34 +156,79 @@ module sch_decide
   assign in_recon[CandBp]         = bp.recon;
   assign bp.ready                 = in_ready[CandBp];
 
-  assign in_tag[CandMid]          = mid.tag;
-  assign in_qp[CandMid]           = mid.qp;
-  assign in_valid[CandMid]        = mid.valid;
-  assign in_offered[CandMid]      = mid.offered;
-  assign in_distortion[CandMid]   = mid.distortion;
-  assign in_cost[CandMid]         = mid.cost;
-  assign in_code[CandMid]         = mid.code;
-  assign in_recon[CandMid]        = mid.recon;
-  assign mid.ready                = in_ready[CandMid];
+  // The midpoint evaluator finishes a block well before the transform does,
+  // so its two candidates wait in queues of their own. Without them the
+  // midpoint evaluator would hold the neighbourhood store's fork while both
+  // banks are taken.
+  typedef struct packed {
+    sch_tag_t         tag;
+    logic [QpW-1:0]   qp;
+    logic             offered;
+    logic [DistW-1:0] distortion;
+    logic [CostW-1:0] cost;
+    sch_code_t        code;
+    sch_blk_t         recon;
+  } cand_entry_t;
 
-  assign in_tag[CandTwo]          = two.tag;
-  assign in_qp[CandTwo]           = two.qp;
-  assign in_valid[CandTwo]        = two.valid;
-  assign in_offered[CandTwo]      = two.offered;
-  assign in_distortion[CandTwo]   = two.distortion;
-  assign in_cost[CandTwo]         = two.cost;
-  assign in_code[CandTwo]         = two.code;
-  assign in_recon[CandTwo]        = two.recon;
-  assign two.ready                = in_ready[CandTwo];
+  cand_entry_t mid_entry;
+  cand_entry_t two_entry;
 
-  assign in_tag[CandDpcm]         = '0;
-  assign in_qp[CandDpcm]          = '0;
-  assign in_valid[CandDpcm]       = 1'b0;
-  assign in_offered[CandDpcm]     = 1'b0;
-  assign in_distortion[CandDpcm]  = '0;
-  assign in_cost[CandDpcm]        = '0;
-  assign in_code[CandDpcm]        = '0;
-  assign in_recon[CandDpcm]       = '0;
+  /* verilator lint_off PINCONNECTEMPTY */
+  sch_fifo #(
+      .WIDTH($bits(cand_entry_t)),
+      .DEPTH(MP_DEPTH)
+  ) u_mid_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mid.valid),
+      .in_ready (mid.ready),
+      .in_data  ({mid.tag, mid.qp, mid.offered, mid.distortion, mid.cost, mid.code, mid.recon}),
+      .out_valid(in_valid[CandMid]),
+      .out_ready(in_ready[CandMid]),
+      .out_data (mid_entry),
+      .count    ()
+  );
+
+  sch_fifo #(
+      .WIDTH($bits(cand_entry_t)),
+      .DEPTH(MP_DEPTH)
+  ) u_two_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (two.valid),
+      .in_ready (two.ready),
+      .in_data  ({two.tag, two.qp, two.offered, two.distortion, two.cost, two.code, two.recon}),
+      .out_valid(in_valid[CandTwo]),
+      .out_ready(in_ready[CandTwo]),
+      .out_data (two_entry),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign in_tag[CandMid]         = mid_entry.tag;
+  assign in_qp[CandMid]          = mid_entry.qp;
+  assign in_offered[CandMid]     = mid_entry.offered;
+  assign in_distortion[CandMid]  = mid_entry.distortion;
+  assign in_cost[CandMid]        = mid_entry.cost;
+  assign in_code[CandMid]        = mid_entry.code;
+  assign in_recon[CandMid]       = mid_entry.recon;
+
+  assign in_tag[CandTwo]         = two_entry.tag;
+  assign in_qp[CandTwo]          = two_entry.qp;
+  assign in_offered[CandTwo]     = two_entry.offered;
+  assign in_distortion[CandTwo]  = two_entry.distortion;
+  assign in_cost[CandTwo]        = two_entry.cost;
+  assign in_code[CandTwo]        = two_entry.code;
+  assign in_recon[CandTwo]       = two_entry.recon;
+
+  assign in_tag[CandDpcm]        = '0;
+  assign in_qp[CandDpcm]         = '0;
+  assign in_valid[CandDpcm]      = 1'b0;
+  assign in_offered[CandDpcm]    = 1'b0;
+  assign in_distortion[CandDpcm] = '0;
+  assign in_cost[CandDpcm]       = '0;
+  assign in_code[CandDpcm]       = '0;
+  assign in_recon[CandDpcm]      = '0;
 
   logic                  running;
   logic      [Cands-1:0] take;
@@ -283,7 +329,7 @@ module sch_decide
   always_comb begin
     lambda_in = cfg.lambda[LambdaEntries-1];
     for (int entry = 0; entry < LambdaEntries - 1; entry++) begin
-      if (mid.qp == QpW'(entry)) begin
+      if (in_qp[CandMid] == QpW'(entry)) begin
         lambda_in = cfg.lambda[entry];
       end
     end
@@ -293,8 +339,8 @@ module sch_decide
 
   always_ff @(posedge clk) begin
     if (take[CandMid]) begin
-      mid_tag[mid_bank]    <= mid.tag;
-      mid_qp[mid_bank]     <= mid.qp;
+      mid_tag[mid_bank]    <= in_tag[CandMid];
+      mid_qp[mid_bank]     <= in_qp[CandMid];
       mid_lambda[mid_bank] <= lambda_in;
     end
   end
@@ -639,10 +685,12 @@ module sch_decide
       ModeTwo: chosen_qp = '0;
       default: chosen_qp = final_qp;
     endcase
+    // Midpoint and two-color codes carry no k, so such a block leaves the k it
+    // was given, which the DPCM candidate of every block carries.
     for (int comp = 0; comp < 3; comp++) begin
       for (int group = 0; group < 4; group++) begin
         k_left[comp][group] = adaptive_mode(chosen_mode) ? k_next(
-            group_sum(chosen_code.comp[comp], group), depth10) : chosen_code.comp[comp].k[group];
+            group_sum(chosen_code.comp[comp], group), depth10) : loop.code.comp[comp].k[group];
       end
     end
   end

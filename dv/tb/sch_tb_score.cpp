@@ -286,6 +286,15 @@ void encoder_block(int slice, int n, int mode, int qp, const svBitVecVal* pix) {
     fail("encoder slice %d block %d: block prediction in a build without it", slice, n);
   if (qp > sch_qp_max(frame.cfg)) fail("encoder slice %d block %d: block QP %d above QP_MAX", slice, n, qp);
   check_bound(frame, slice, n, mode, qp, pix);
+
+  // A flat or two-color block is exact in every mode the decision may pick
+  if (block_qualifies(frame, slice, n)) {
+    BoundMiss miss;
+    if (!within_bound(frame, slice, n, SCH_MODE_FLAT, 0, pix, miss))
+      fail("encoder slice %d block %d pixel %d component %d: flat or two-color block coded as %s "
+           "reconstructs %d from %d",
+           slice, n, miss.pixel, miss.comp, mode_name(mode), miss.recon, miss.source);
+  }
   if (require_midpoint) {
     const int want_mode = block_qualifies(frame, slice, n) ? SCH_MODE_FLAT : SCH_MODE_MIDPOINT;
     if (mode != want_mode)

@@ -1618,7 +1618,7 @@ task automatic run_test();
     "wide_slice": test_wide_slice();
     "min_slice": test_min_slice();
     "flat_two":
-    test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b1);
+    test_content('{"flat", "flatblocks", "twoblocks", "ppm:twocolour", "ppm:flat"}, 1'b0);
     "noise": test_content('{"noise"}, 1'b1);
     "extremes": test_content('{"extremes", "ppm:bars10"}, 1'b0);
     "last_edge": test_last_edge();
