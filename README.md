@@ -8,19 +8,19 @@ master and decoded back to a pixel stream. The block runs on one 80 MHz clock
 and targets IHP SG13G2.
 
 ```
-            +--------------------------- encoder --------------------------+
- s_axis --->| ingest -> midpoint/two-color -> decide -> coder -> mux        |---+
- (120 bit)  | YCoCg-R   evaluator             budget    Golomb   48-bit    |   |
-            | 2-line    (transform, DPCM,     rule,     Rice     slots,    |   |
-            | buffer     block prediction     tie                strobed   |   |
-            |            not built yet)       order              bursts    |   v
-            +--------------------------------------------------------------+ frame
-                                                                              memory
-            +--------------------------- decoder --------------------------+ agent ---> AXI4
- m_axis <---| raster out <- reconstruction <- parser (read windows,        |<--+        (128 bit)
- (120 bit)  | 3-line ring    midpoint,         decoder model,             |
-            |                two-color         four parsers)              |
-            +--------------------------------------------------------------+
+            +------------------------------ encoder -------------------------------+
+ s_axis --->| ingest -> neighbourhood -> evaluators -----> decide -> coder -> mux  |---+
+ (120 bit)  | YCoCg-R   line pair       transform         D + lR    Golomb   48-bit |   |
+            | 2-line    above, k,       DPCM (2 hyps)     budget,   Rice     slots, |   |
+            | buffer    QP from         block prediction  cost cap, k from   bursts |   |
+            |           feedback        midpoint, 2-color rate ctl  column   zeros  |   v
+            +-----------------------------------------------------------------------+ frame
+                                                                                       memory
+            +------------------------------ decoder -------------------------------+ agent ---> AXI4
+ m_axis <---| raster out <- reconstruction <- parser (read windows, decoder model, |<--+        (128 bit)
+ (120 bit)  | 3-line ring    every mode,       four parsers, k context,          |
+            |                DPCM wavefront    rate control)                     |
+            +-----------------------------------------------------------------------+
  APB4 ----> registers: shadows at SOF, committed format set, status, interrupt
 ```
 
@@ -42,12 +42,9 @@ and targets IHP SG13G2.
 * Three builds from the parameters `SCH_HAS_10BIT` and `SCH_HAS_BP`:
   default, `no10` and `nobp`.
 
-The encoder currently offers only the midpoint and flat or two-color codes
-to its decision. The transform, DPCM and block-prediction evaluators, the
-neighbourhood store with its k context, and rate control are not built yet;
-the decision, the coder, the multiplexer and the parser already carry their
-interfaces. The C++ reference model in `dv/model/` implements the whole
-format.
+Encoder and decoder run every mode of the format. The C++ reference model in
+`dv/model/` implements the whole format, and the top-level tests compare the
+RTL with it on every slice, block and pixel.
 
 ## Layout
 
