@@ -156,6 +156,8 @@ module sch_dec_parse
   // ===========================================================================
 
   logic                                          write_valid;
+  logic                                          write_force;
+  logic                                          write_take;
   logic     [      SliceColW-1:0]                write_col;
   logic     [    BufferAddrW-1:0]                write_line;
   logic     [          LineW-1:0]                write_data;
@@ -178,6 +180,7 @@ module sch_dec_parse
   logic     [       LinePtrW-1:0]                load_line;
   logic     [      LineByteW-1:0]                load_drop;
   logic                                          release_valid;
+  logic                                          release_keep;
   logic     [     SlotCountW-1:0]                consume;
   logic     [          HeadW-1:0]                head;
   logic     [LookaheadCountW-1:0]                head_bytes;
@@ -209,6 +212,8 @@ module sch_dec_parse
       .frame_run     (frame_run),
       .idle          (fetch_idle),
       .write_valid   (write_valid),
+      .write_force   (write_force),
+      .write_take    (write_take),
       .write_col     (write_col),
       .write_line    (write_line),
       .write_data    (write_data),
@@ -231,6 +236,8 @@ module sch_dec_parse
       .rst_n        (rst_n),
       .window_shift (frame.window_shift),
       .write_valid  (write_valid),
+      .write_force  (write_force),
+      .write_take   (write_take),
       .write_col    (write_col),
       .write_line   (write_line),
       .write_data   (write_data),
@@ -240,6 +247,7 @@ module sch_dec_parse
       .load_line    (load_line),
       .load_drop    (load_drop),
       .release_valid(release_valid),
+      .release_keep (release_keep),
       .consume      (consume),
       .query_col    (query_col),
       .landed       (query_landed),
@@ -291,6 +299,7 @@ module sch_dec_parse
       .load_line     (load_line),
       .load_drop     (load_drop),
       .release_valid (release_valid),
+      .release_keep  (release_keep),
       .consume       (consume),
       .head          (head),
       .head_bytes    (head_bytes),

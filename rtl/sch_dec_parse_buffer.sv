@@ -10,6 +10,8 @@ module sch_dec_parse_buffer
     input  logic                                      rst_n,
     input  logic [   WindowShiftW-1:0]                window_shift,
     input  logic                                      write_valid,
+    input  logic                                      write_force,
+    output logic                                      write_take,
     input  logic [      SliceColW-1:0]                write_col,
     input  logic [    BufferAddrW-1:0]                write_line,
     input  logic [          LineW-1:0]                write_data,
@@ -19,6 +21,7 @@ module sch_dec_parse_buffer
     input  logic [       LinePtrW-1:0]                load_line,
     input  logic [      LineByteW-1:0]                load_drop,
     input  logic                                      release_valid,
+    input  logic                                      release_keep,
     input  logic [     SlotCountW-1:0]                consume,
     output logic [                1:0][SliceColW-1:0] query_col,
     input  logic [                1:0][ LinePtrW-1:0] landed,
@@ -36,7 +39,10 @@ module sch_dec_parse_buffer
 
   // The front buffer feeds the running segment and the back one is filled for
   // the next. A segment switch moves the back buffer to the front, so the head
-  // always comes straight from a register.
+  // always comes straight from a register. With release_keep the old front
+  // moves to the back with its lines, because the segment after next
+  // continues it. A short segment then never waits for its successor to be
+  // read again through a port that the landing lines share.
   logic [Buffers-1:0]                      busy;
   logic [Buffers-1:0][     LookaheadW-1:0] data;
   logic [Buffers-1:0][LookaheadCountW-1:0] bytes;
@@ -58,6 +64,7 @@ module sch_dec_parse_buffer
   // ===========================================================================
 
   logic [Buffers-1:0] want;
+  logic [Buffers-1:0] ready;
   logic [Buffers-1:0] grant;
 
   always_comb begin
@@ -69,16 +76,25 @@ module sch_dec_parse_buffer
                 + ((pending && pending_buffer == 1'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
       want[b]   = busy[b] && lead > 0 && 32'(committed) + LineBytes <= LookaheadBytes
                   && !load_target[b] && !(release_valid && b == Front);
+      ready[b]  = 32'(committed) >= StepSlotsMax * SlotBytes;
     end
+
+    // A short segment may end before the back buffer holds a full head, so
+    // the back reads first while the front already has one.
     grant = '0;
-    if (!write_valid) begin
-      if (want[Front]) begin
+    if (!(write_valid && write_force)) begin
+      if (want[Back] && !ready[Back] && ready[Front]) begin
+        grant[Back] = 1'b1;
+      end else if (want[Front]) begin
         grant[Front] = 1'b1;
       end else if (want[Back]) begin
         grant[Back] = 1'b1;
       end
     end
   end
+
+  // a landing line waits a clock for a read unless the next one is due
+  assign write_take = write_valid && !(|grant);
 
   // ===========================================================================
   // RAM
@@ -100,7 +116,7 @@ module sch_dec_parse_buffer
 
   assign read_grant = |grant;
   assign read_buffer = grant[Back];
-  assign address = write_valid ? line_address(
+  assign address = write_take ? line_address(
       write_col, write_line, window_shift
   ) : line_address(
       col[read_buffer], next_line[read_buffer][BufferAddrW-1:0], window_shift
@@ -111,8 +127,8 @@ module sch_dec_parse_buffer
       .DEPTH(BufferLines)
   ) u_ram (
       .clk  (clk),
-      .en   (write_valid || read_grant),
-      .we   (write_valid),
+      .en   (write_take || read_grant),
+      .we   (write_take),
       .addr (address),
       .wdata(write_data),
       .rdata(rdata)
@@ -195,9 +211,9 @@ module sch_dec_parse_buffer
         next_line[Front] <= next_line_next[Back];
         drop[Front]      <= drop_next[Back];
         col[Front]       <= col_next[Back];
-        busy[Back]       <= 1'b0;
-        data[Back]       <= '0;
-        bytes[Back]      <= '0;
+        busy[Back]       <= release_keep && busy_next[Front];
+        data[Back]       <= data_next[Front];
+        bytes[Back]      <= bytes_next[Front];
         next_line[Back]  <= next_line_next[Front];
         drop[Back]       <= drop_next[Front];
         col[Back]        <= col_next[Front];

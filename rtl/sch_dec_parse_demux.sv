@@ -35,6 +35,7 @@ module sch_dec_parse_demux
     output logic      [       LinePtrW-1:0] load_line,
     output logic      [      LineByteW-1:0] load_drop,
     output logic                            release_valid,
+    output logic                            release_keep,
     output logic      [     SlotCountW-1:0] consume,
     input  logic      [          HeadW-1:0] head,
     input  logic      [LookaheadCountW-1:0] head_bytes,
@@ -83,6 +84,7 @@ module sch_dec_parse_demux
   logic                 load_upcoming;
   logic                 fire;
   logic                 switching;
+  logic                 back_kept;
 
   assign source_is_next = current_loaded;
   assign source_col     = source_is_next ? next_col : col;
@@ -107,7 +109,11 @@ module sch_dec_parse_demux
   assign load_upcoming = running && current_loaded && !upcoming_loaded && next_exists
                       && next_switch && source_valid && !(fire && segment_end);
 
-  assign load_valid = load_current || load_upcoming;
+  // With two slices per row the segment after next continues the one that
+  // ends, so its lookahead is kept and the load of its context skips the buffer.
+  assign release_keep = frame.spr == SliceColW'(2) && seg_row != frame.segments - 1'b1;
+
+  assign load_valid = load_current || (load_upcoming && !back_kept);
   assign load_back = !load_current;
   assign load_col = source_col;
   assign load_line = source.base + LinePtrW'(source.byte_off >> $clog2(LineBytes));
@@ -341,17 +347,25 @@ module sch_dec_parse_demux
     if (!rst_n) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
+      back_kept       <= 1'b0;
       running         <= 1'b0;
       parse_done      <= 1'b0;
       overrun_pulse   <= 1'b0;
     end else if (frame_init) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
+      back_kept       <= 1'b0;
       running         <= 1'b1;
       parse_done      <= 1'b0;
       overrun_pulse   <= 1'b0;
     end else begin
       overrun_pulse <= fire && overrun;
+      if (load_upcoming) begin
+        back_kept <= 1'b0;
+      end
+      if (switching && next_exists && release_keep) begin
+        back_kept <= 1'b1;
+      end
       if (load_current) begin
         current_loaded <= 1'b1;
       end

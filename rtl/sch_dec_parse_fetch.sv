@@ -17,6 +17,8 @@ module sch_dec_parse_fetch
     input  logic                                          frame_run,
     output logic                                          idle,
     output logic                                          write_valid,
+    output logic                                          write_force,
+    input  logic                                          write_take,
     output logic         [  SliceColW-1:0]                write_col,
     output logic         [BufferAddrW-1:0]                write_line,
     output logic         [      LineW-1:0]                write_data,
@@ -260,10 +262,32 @@ module sch_dec_parse_fetch
     end
   end
 
-  assign write_valid = line_done;
-  assign write_col   = line_col;
-  assign write_line  = landed[line_col][BufferAddrW-1:0];
-  assign write_data  = line_data;
+  // Hold one line so that a lookahead read can go first. The held line must be
+  // written once the next one lands, so the hold never overflows.
+  logic                 held_valid;
+  logic [    LineW-1:0] held_data;
+  logic [SliceColW-1:0] held_col;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+    end else begin
+      held_valid <= held_valid ? !write_take || line_done : line_done && !write_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_done && (held_valid || !write_take)) begin
+      held_data <= line_data;
+      held_col  <= line_col;
+    end
+  end
+
+  assign write_valid = held_valid || line_done;
+  assign write_force = held_valid && line_done;
+  assign write_col   = held_valid ? held_col : line_col;
+  assign write_line  = landed[write_col][BufferAddrW-1:0];
+  assign write_data  = held_valid ? held_data : line_data;
 
   // ===========================================================================
   // Column state update
@@ -344,8 +368,8 @@ module sch_dec_parse_fetch
       finished <= finished_next;
 
       // landed lines
-      if (line_done) begin
-        landed[line_col] <= landed[line_col] + 1'b1;
+      if (write_take) begin
+        landed[write_col] <= landed[write_col] + 1'b1;
       end
 
       outstanding <= outstanding
@@ -354,7 +378,7 @@ module sch_dec_parse_fetch
     end
   end
 
-  assign idle = rows_ended && !cmd_valid && outstanding == '0 && !line_done;
+  assign idle = rows_ended && !cmd_valid && outstanding == '0 && !line_done && !held_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the credit of the command queue is read through its ready
