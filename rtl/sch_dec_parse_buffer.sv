@@ -41,8 +41,7 @@ module sch_dec_parse_buffer
   // the next. A segment switch moves the back buffer to the front, so the head
   // always comes straight from a register. With release_keep the old front
   // moves to the back with its lines, because the segment after next
-  // continues it. A short segment then never waits for its successor to be
-  // read again through a port that the landing lines share.
+  // continues it and a short segment leaves too few clocks to read them again.
   logic [Buffers-1:0]                      busy;
   logic [Buffers-1:0][     LookaheadW-1:0] data;
   logic [Buffers-1:0][LookaheadCountW-1:0] bytes;
@@ -76,7 +75,7 @@ module sch_dec_parse_buffer
                 + ((pending && pending_buffer == 1'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
       want[b]   = busy[b] && lead > 0 && 32'(committed) + LineBytes <= LookaheadBytes
                   && !load_target[b] && !(release_valid && b == Front);
-      ready[b]  = 32'(committed) >= StepSlotsMax * SlotBytes;
+      ready[b] = 32'(committed) >= StepSlotsMax * SlotBytes;
     end
 
     // A short segment may end before the back buffer holds a full head, so

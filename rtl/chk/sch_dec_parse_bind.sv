@@ -42,7 +42,16 @@ bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
     .lookahead_bytes(u_buffer.bytes),
     .consume        (consume),
     .load_valid     (load_valid),
-    .release_valid  (release_valid)
+    .release_valid  (release_valid),
+    .load_skipped   (u_demux.load_upcoming && u_demux.back_kept),
+    .load_col       (load_col),
+    .load_line      (load_line),
+    .load_drop      (load_drop),
+    .back_busy      (u_buffer.busy[1]),
+    .back_col       (u_buffer.col[1]),
+    .back_next_line (u_buffer.next_line[1]),
+    .back_drop      (u_buffer.drop[1]),
+    .back_pending   (u_buffer.pending && u_buffer.pending_buffer)
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (

@@ -19,7 +19,16 @@ module sch_dec_parse_window_chk
     input logic [             1:0][LookaheadCountW-1:0] lookahead_bytes,
     input logic [  SlotCountW-1:0]                      consume,
     input logic                                         load_valid,
-    input logic                                         release_valid
+    input logic                                         release_valid,
+    input logic                                         load_skipped,
+    input logic [   SliceColW-1:0]                      load_col,
+    input logic [    LinePtrW-1:0]                      load_line,
+    input logic [   LineByteW-1:0]                      load_drop,
+    input logic                                         back_busy,
+    input logic [   SliceColW-1:0]                      back_col,
+    input logic [    LinePtrW-1:0]                      back_next_line,
+    input logic [   LineByteW-1:0]                      back_drop,
+    input logic                                         back_pending
 );
 
   // the buffer consumed by the running segment
@@ -60,5 +69,26 @@ module sch_dec_parse_window_chk
   a_load_release_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && release_valid))
   else $error("%m: lookahead loaded and released in one clock");
+
+  // kept back buffer
+  localparam int BytePosW = LinePtrW + LineByteW;
+
+  logic [BytePosW-1:0] back_start;
+  logic [BytePosW-1:0] load_start;
+
+  assign back_start = {back_next_line - LinePtrW'(back_pending), back_drop}
+                    - BytePosW'(lookahead_bytes[1]);
+  assign load_start = {load_line, load_drop};
+
+  a_kept_back_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_skipped |-> back_busy && back_col == load_col && back_start == load_start)
+  else
+    $error(
+        "%m: kept lookahead of column %0d starts at byte %0d, the context at byte %0d",
+        back_col,
+        back_start,
+        load_start
+    );
 
 endmodule
