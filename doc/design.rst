@@ -405,8 +405,9 @@ a column twice in a row. A burst waits for a quarter window of room, at most
 8 lines, and then takes what fits up to 16 beats and the end of the slice. A
 column reads at most one slice ahead of its consumer. Once every column of
 the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
-that row. Read beats are joined in pairs into lines, and a landing line wins
-the RAM port over the lookahead.
+that row. Read beats are joined in pairs into lines. A landing line waits
+in a register while the lookahead reads, and takes the RAM port once the next
+line lands, so no more than one line is ever held.
 
 8.2 Decoder model and lookahead
 -------------------------------
@@ -418,6 +419,16 @@ ready grant. Two lookahead buffers of three lines (96 bytes) each sit in
 front of the read buffer. The front buffer feeds the running segment and the back buffer is
 filled for the next one. A segment switch moves the back buffer to the front,
 so the step always reads its head of seven slots from a register.
+
+The front buffer reads first, except while it holds a full head (42 bytes)
+and the back buffer does not. The back buffer then reads first, because a
+segment of one block leaves only two clocks to fill it before the next switch.
+With two slices per row the segment after next continues the one that ends,
+unless it starts a new slice. The old front buffer then moves to the back
+with its lines, and the load of the next context leaves the buffer as it is.
+Together these let a row of a 64-pixel and an 8-pixel slice, or of a
+1912-pixel and an 8-pixel slice, leave the decoder at four pixels per clock
+(``make run-tb_throughput_72`` and ``make run-tb_throughput_1912``).
 
 8.3 Four parsers
 ----------------
