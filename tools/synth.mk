@@ -13,6 +13,7 @@ SYNTH_RESET      ?= rst_n
 SYNTH_DIR        ?= $(BUILD)/synth/$(SYNTH_TOP).$(SYNTH_BUILD)
 SYNTH_THREADS    ?= $(shell nproc)
 SYNTH_ALLOW_MISS ?= 0
+SYNTH_KEEP       ?=
 
 # =============================================================================
 # Libraries
@@ -50,6 +51,7 @@ synth:
 	  -reset $(SYNTH_RESET) -threads $(SYNTH_THREADS) \
 	  $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEF)) \
 	  $(addprefix -parameter ,$(SYNTH_PARAMETERS)) \
+	  $(addprefix -keep ,$(SYNTH_KEEP)) \
 	  -- $(call list_files,$(SYNTH_LIST)) > $(SYNTH_DIR)/synth.log 2>&1 || \
 	  { tail -n 20 $(SYNTH_DIR)/synth.log; echo "synthesis failed, log in $(SYNTH_DIR)/synth.log"; exit 1; }
 	@$(PYTHON) $(SYNTH_SCRIPTS)synth_summary.py $(SYNTH_DIR)/synth.log \

@@ -12,6 +12,7 @@ set threads   1
 set libraries {}
 set lefs      {}
 set overrides {}
+set keeps     {}
 set sources   {}
 
 for {set index 0} {$index < [llength $argv]} {incr index} {
@@ -30,6 +31,7 @@ for {set index 0} {$index < [llength $argv]} {incr index} {
     -lib       { lappend libraries $value }
     -lef       { lappend lefs $value }
     -parameter { lappend overrides $value }
+    -keep      { lappend keeps $value }
     default    { error "synth.tcl: unknown word $word" }
   }
 }
@@ -66,6 +68,12 @@ foreach override $overrides {
   lappend rtl_options -parameter $override
 }
 read_rtl {*}$rtl_options {*}$sources
+
+# Kept modules give the cell report a row each, at the cost of optimisation
+# across their borders.
+if {[llength $keeps] > 0} {
+  set_keep_hierarchy {*}$keeps
+}
 
 read_sdc $sdc
 
