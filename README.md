@@ -79,39 +79,45 @@ frame.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Mean RGB PSNR, 8-bit images at 6 bpp | 36 dB | 49.75 dB | `model-quality` (reference model) |
-| Mean RGB PSNR, 8-bit images at 8 bpp | 40 dB | 50.82 dB | `model-quality` (reference model) |
-| Mean RGB PSNR, 10-bit images at 10 bpp | 40 dB | 64.13 dB | `model-quality` (reference model) |
-| Encoder throughput, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
+| Mean RGB PSNR, 8-bit images at 6 bpp | 36 dB | 50.88 dB | `test` (`model_quality`, reference model) |
+| Mean RGB PSNR, 8-bit images at 8 bpp | 40 dB | 52.29 dB | `test` (`model_quality`, reference model) |
+| Mean RGB PSNR, 10-bit images at 10 bpp | 40 dB | 62.95 dB | `test` (`model_quality`, reference model) |
+| Encoder throughput, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 3.997 (missed) | `test` (`tb_throughput_480`) |
 | Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.11 ns (393,833 cells, 8.58 mm² with 12 SRAM macros) | `synth` |
-| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `mutants` |
+| Decoder, 1920x1080 with 1912x2 slices and 72x1080 with 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`, `tb_throughput_72`) |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.28 ns (missed; 993,424 cells, 124,175 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
+| Mutants killed | every row, at most 2 waived | first 30 rows: 28 killed, 2 waived; later rows: 13 killed, 6 survived, 3 do not build | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
 a mean at 60 dB for 8-bit and 72 dB for 10-bit images. Without those images
-the means are 42.6, 44.4 and 60.2 dB. The RTL matches the model bit for bit
-for the codes it offers, which the top-level tests check on every slice,
-block and pixel.
+the means are 44.50, 46.89 and 58.43 dB, and the worst images are life at
+6 bpp (26.20 dB), testsrc2 at 8 bpp (33.15 dB) and zoneplate10 at 10 bpp
+(18.95 dB). The RTL matches the model bit for bit, which the top-level tests
+check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-* The transform, DPCM and block-prediction evaluators, the neighbourhood
-  store with the k context and rate control are not built. The decoder
-  reconstructs such blocks as midpoint grey and parses their Golomb-Rice
-  groups with the default k. The tests that need them are listed in
-  `dv/known_issues.txt`.
-* Full-scale noise does not force midpoint in every block of the reference
-  model, because the early blocks of a slice may spend the budget freely and
-  the reset lambda table favours transform at high QP.
-* With the reset register tables the weakest images stay low (22.75 dB at
-  6 bpp), because the fullness thresholds are only 80 bits apart. Two better
-  tables are given in `dv/model/README.rst`; the reset values are unchanged.
-* A slice wider than the frame (legal today, for example a 64-pixel frame
-  with 232-pixel slices) has more zero fill per slice row than the spaced
-  zero bursts can write, so the encoder stalls its input there. It completes
-  every frame, but below four pixels per clock.
+The tests that fail for a known reason are listed in `dv/known_issues.txt`.
+
+* With every mode the encoder reaches 3.997 pixels per clock on 480-pixel
+  slices, because the neighbourhood store takes a fifth clock for the first
+  block of a segment. Frames under 80 pixels wide also wait in the store for
+  the blocks of the row above.
+* Synthesis misses 12.5 ns by 0.28 ns on a DPCM step path of the encoder,
+  and the design has grown to 18.5 mm² with the evaluators. The per-slice
+  contexts of the parser are still in flops.
+* Six mutants of the neighbourhood store, the parser's rate control, the
+  reconstruction wavefront and the mux context store survive. Those units
+  stay out of the mutant run until each survivor has a test or an
+  equivalence proof.
+* On corrupted 10-bit data a parsed level can exceed the 14 bits that a
+  level carries between the units, so such blocks are rebuilt in range but
+  not as the slice format specification gives them.
+* Full-scale noise is coded midpoint in every block with the reset register
+  tables, but not with every table a user may program (slice format
+  specification, section 6.2).
 * Timing is the synthesis tool's estimate. Layout, static timing at both
   corners, equivalence checking, coverage and formal proofs have not been
   run yet.
