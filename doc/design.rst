@@ -801,3 +801,41 @@ Clocks per block at full rate       4 (target 4)    ``make run-loop_rate``
 Feedback after the last candidate   at most 11      ``make run-loop_rate``
                                     (target 12)
 ==================================  ==============  ======================
+
+12 Size and Timing
+==================
+
+The whole default build was synthesized at the slow corner with ``make
+synth``. Built flat it has 993,424 cells, of them 124,175 registers, and
+18.51 mm² with 27 SRAM macros, and it misses 12.5 ns by 0.28 ns on a path
+of the DPCM evaluator from its stage select to the second step's
+reconstruction. The size of each unit comes from a second run that keeps
+every unit as a module of its own (``make synth`` with ``SYNTH_KEEP`` set to
+the fourteen modules of the table), which gives up optimisation across the
+borders. Its figures are listed in
+the following table, and its total differs from the flat run by less than
+one percent.
+
+==============  =========  ==========  ==========  ======
+Unit            Cells      Registers   Area (mm²)  Macros
+==============  =========  ==========  ==========  ======
+sch_regs        17,158     3,251       0.28        0
+sch_ingest      19,693     3,876       0.94        4
+sch_enc_nbr     41,340     6,984       1.92        9
+sch_ev_mp       12,162     1,339       0.17        0
+sch_ev_xform    70,581     8,240       0.99        0
+sch_ev_bp       153,714    13,116      1.99        0
+sch_ev_dpcm     104,131    9,247       1.35        0
+sch_decide      82,404     17,156      1.43        0
+sch_ent_enc     12,781     1,621       0.18        0
+sch_mux         106,394    15,382      1.76        1
+sch_fm_agent    9,664      1,627       0.15        0
+sch_dec_parse   206,314    30,052      3.75        5
+sch_dec_recon   155,862    11,441      2.54        4
+sch_dec_out     7,662      1,482       1.18        4
+Total           1,000,216  124,814     18.64       27
+==============  =========  ==========  ==========  ======
+
+The parser's per-slice contexts are still held in flops and make up much of
+its registers. The block-prediction evaluator holds two copies of its
+40-column search window, and the decision two banks of every candidate.
