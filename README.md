@@ -87,7 +87,7 @@ frame.
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Decoder, 1920x1080 with 1912x2 slices and 72x1080 with 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`, `tb_throughput_72`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.28 ns (missed; 993,424 cells, 124,175 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
-| Mutants killed | every row, at most 2 waived | first 30 rows: 28 killed, 2 waived; later rows: 13 killed, 6 survived, 3 do not build | `mutants` |
+| Mutants killed | every row, at most 2 waived | first 30 rows: 25 killed, 2 waived, 3 whose lines are gone; 22 later rows: 12 killed, 6 survived, 3 that do not build, 1 whose line is gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
