@@ -187,15 +187,53 @@ module sch_ev_dpcm
   // Step registers
   // ===========================================================================
 
+  // Step state is decoded from the offsets a clock early, because the
+  // offset bits load every measuring register and are too slow to select
+  // the first step's left neighbour.
   logic       line0_active;
   logic [1:0] line0_step;
   logic       line1_active;
   logic [1:0] line1_step;
+  logic       measure0;
+  logic       measure1;
 
-  assign line0_active = |at[3:0];
-  assign line0_step   = at[1] ? 2'd1 : at[2] ? 2'd2 : at[3] ? 2'd3 : 2'd0;
-  assign line1_active = |at[4:1];
-  assign line1_step   = at[2] ? 2'd1 : at[3] ? 2'd2 : at[4] ? 2'd3 : 2'd0;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      line0_active <= 1'b0;
+      line0_step   <= '0;
+      line1_active <= 1'b0;
+      line1_step   <= '0;
+      measure0     <= 1'b0;
+      measure1     <= 1'b0;
+    end else begin
+      line0_active <= loop.launch || |at[2:0];
+      line0_step   <= at[0] ? 2'd1 : at[1] ? 2'd2 : at[2] ? 2'd3 : 2'd0;
+      line1_active <= |at[3:0];
+      line1_step   <= at[1] ? 2'd1 : at[2] ? 2'd2 : at[3] ? 2'd3 : 2'd0;
+      measure0     <= line0_active;
+      measure1     <= line1_active;
+    end
+  end
+
+  // First step flags, one copy per hypothesis and component. The attribute
+  // stops synthesis from joining the copies back into one register.
+  logic line0_first[Hyps][Comps];
+  logic line1_first[Hyps][Comps];
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        if (!rst_n) begin
+          line0_first[hyp][comp] <= 1'b1;
+          line1_first[hyp][comp] <= 1'b1;
+        end else begin
+          line0_first[hyp][comp] <= !(at[0] || at[1] || at[2]);
+          line1_first[hyp][comp] <= !(at[1] || at[2] || at[3]);
+        end
+      end
+    end
+  end
 
   // Two columns per line and clock
   sch_smp_t               step0_rec       [ Hyps] [Comps] [2];
@@ -301,7 +339,7 @@ module sch_ev_dpcm
       for (int comp = 0; comp < Comps; comp++) begin
         line0_c[hyp][comp][0] = get_comp(next0_p1[0], comp);
         line0_c[hyp][comp][1] = line0_b[comp][0];
-        if (line0_step == '0) begin
+        if (line0_first[hyp][comp]) begin
           line0_a[hyp][comp] = line0_seg_first ? line0_b[comp][0] : left0[hyp][comp];
           if (line0_seg_first) begin
             line0_c[hyp][comp][0] = line0_b[comp][0];
@@ -381,7 +419,7 @@ module sch_ev_dpcm
         line1_b[hyp][comp][1] = step0_rec[hyp][comp][1];
         line1_c[hyp][comp][0] = step0_upleft[hyp][comp];
         line1_c[hyp][comp][1] = step0_rec[hyp][comp][0];
-        if (line1_step == '0) begin
+        if (line1_first[hyp][comp]) begin
           line1_a[hyp][comp] = line1_seg_first ? line1_b[hyp][comp][0] : left1[hyp][comp];
           if (line1_seg_first) begin
             line1_c[hyp][comp][0] = line1_b[hyp][comp][0];
@@ -502,7 +540,7 @@ module sch_ev_dpcm
   end
 
   always_ff @(posedge clk) begin
-    if (|at[4:1]) begin
+    if (measure0) begin
       for (int hyp = 0; hyp < Hyps; hyp++) begin
         cost0[hyp] <= (step0_index == '0) ? cost0_now[hyp] : cost0[hyp] + cost0_now[hyp];
         dist0[hyp] <= (step0_index == '0) ? dist0_now[hyp] : dist0[hyp] + dist0_now[hyp];
@@ -517,7 +555,7 @@ module sch_ev_dpcm
         end
       end
     end
-    if (|at[5:2]) begin
+    if (measure1) begin
       for (int hyp = 0; hyp < Hyps; hyp++) begin
         cost1[hyp] <= (step1_index == '0) ? cost1_now[hyp] : cost1[hyp] + cost1_now[hyp];
         dist1[hyp] <= (step1_index == '0) ? dist1_now[hyp] : dist1[hyp] + dist1_now[hyp];
