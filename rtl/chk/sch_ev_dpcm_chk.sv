@@ -19,7 +19,7 @@ module sch_ev_dpcm_chk
     input sch_kctx_t               nbr_k,
     input logic                    launch,
     input logic                    held,
-    input logic       [       5:1] at,
+    input logic       [       5:0] at,
     input logic                    done,
     input logic       [ CostW-1:0] cost,
     input logic       [ DistW-1:0] distortion,
@@ -37,6 +37,12 @@ module sch_ev_dpcm_chk
     input sch_smp_t                step1_rec      [2][3][2],
     input logic                    line0_active,
     input logic                    line1_active,
+    input logic       [       1:0] line0_step,
+    input logic       [       1:0] line1_step,
+    input logic                    measure0,
+    input logic                    measure1,
+    input logic                    line0_first    [2][3],
+    input logic                    line1_first    [2][3],
     input logic       [       2:0] line0_pred,
     input logic       [       2:0] line1_pred,
     input logic       [ShiftW-1:0] line0_shift    [3],
@@ -245,5 +251,39 @@ module sch_ev_dpcm_chk
       32'(code.comp[2].len[0]) + 32'(code.comp[2].len[1]) + 32'(code.comp[2].len[2]) +
       32'(code.comp[2].len[3]))
   else $error("%m: cost %0d is not the sum of the header and group lengths", cost);
+
+  // ===========================================================================
+  // Step state
+  // ===========================================================================
+
+  // The step registers are loaded a clock ahead and must match a decode of
+  // the offsets in the clock they are used.
+  logic [1:0] line0_step_decoded;
+  logic [1:0] line1_step_decoded;
+  logic       first_copies_ok;
+
+  assign line0_step_decoded = at[1] ? 2'd1 : at[2] ? 2'd2 : at[3] ? 2'd3 : 2'd0;
+  assign line1_step_decoded = at[2] ? 2'd1 : at[3] ? 2'd2 : at[4] ? 2'd3 : 2'd0;
+
+  always_comb begin
+    first_copies_ok = 1'b1;
+    for (int hyp = 0; hyp < 2; hyp++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        first_copies_ok &= line0_first[hyp][comp] == (line0_step_decoded == '0);
+        first_copies_ok &= line1_first[hyp][comp] == (line1_step_decoded == '0);
+      end
+    end
+  end
+
+  a_step_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line0_active == |at[3:0] && line1_active == |at[4:1] &&
+      line0_step == line0_step_decoded && line1_step == line1_step_decoded &&
+      measure0 == |at[4:1] && measure1 == |at[5:2])
+  else $error("%m: step state out of line with the offsets");
+
+  a_first_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) first_copies_ok)
+  else $error("%m: a first-step select copy out of line with the offsets");
 
 endmodule
