@@ -146,10 +146,19 @@ module sch_decide
   assign in_recon[CandXform]      = xform.recon;
   assign xform.ready              = in_ready[CandXform];
 
+  assign in_tag[CandBp]           = bp.tag;
+  assign in_qp[CandBp]            = bp.qp;
+  assign in_valid[CandBp]         = bp.valid;
+  assign in_offered[CandBp]       = bp.offered;
+  assign in_distortion[CandBp]    = bp.distortion;
+  assign in_cost[CandBp]          = bp.cost;
+  assign in_code[CandBp]          = bp.code;
+  assign in_recon[CandBp]         = bp.recon;
+  assign bp.ready                 = in_ready[CandBp];
 
-  // The midpoint and block-prediction evaluators can finish a block before
-  // its bank is free, so their candidates wait in queues of their own.
-  // Without them they would hold the neighbourhood store's fork while both
+  // The midpoint evaluator finishes a block well before the transform does,
+  // so its two candidates wait in queues of their own. Without them the
+  // midpoint evaluator would hold the neighbourhood store's fork while both
   // banks are taken.
   typedef struct packed {
     sch_tag_t         tag;
@@ -163,7 +172,6 @@ module sch_decide
 
   cand_entry_t mid_entry;
   cand_entry_t two_entry;
-  cand_entry_t bp_entry;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sch_fifo #(
@@ -195,20 +203,6 @@ module sch_decide
       .out_data (two_entry),
       .count    ()
   );
-  sch_fifo #(
-      .WIDTH($bits(cand_entry_t)),
-      .DEPTH(MP_DEPTH)
-  ) u_bp_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bp.valid),
-      .in_ready (bp.ready),
-      .in_data  ({bp.tag, bp.qp, bp.offered, bp.distortion, bp.cost, bp.code, bp.recon}),
-      .out_valid(in_valid[CandBp]),
-      .out_ready(in_ready[CandBp]),
-      .out_data (bp_entry),
-      .count    ()
-  );
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign in_tag[CandMid]         = mid_entry.tag;
@@ -226,14 +220,6 @@ module sch_decide
   assign in_cost[CandTwo]        = two_entry.cost;
   assign in_code[CandTwo]        = two_entry.code;
   assign in_recon[CandTwo]       = two_entry.recon;
-
-  assign in_tag[CandBp]          = bp_entry.tag;
-  assign in_qp[CandBp]           = bp_entry.qp;
-  assign in_offered[CandBp]      = bp_entry.offered;
-  assign in_distortion[CandBp]   = bp_entry.distortion;
-  assign in_cost[CandBp]         = bp_entry.cost;
-  assign in_code[CandBp]         = bp_entry.code;
-  assign in_recon[CandBp]        = bp_entry.recon;
 
   assign in_tag[CandDpcm]        = '0;
   assign in_qp[CandDpcm]         = '0;
