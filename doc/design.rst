@@ -806,10 +806,12 @@ Feedback after the last candidate   at most 11      ``make run-loop_rate``
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 993,424 cells, of them 124,175 registers, and
-18.51 mm² with 27 SRAM macros, and it misses 12.5 ns by 0.28 ns on a path
-of the DPCM evaluator from its stage select to the second step's
-reconstruction. The size of each unit comes from a second run that keeps
+synth``. Built flat it has 997,870 cells, of them 124,458 registers, and
+18.51 mm² with 27 SRAM macros, and it misses 12.5 ns by 0.35 ns on the
+line 1 step of the reconstruction's DPCM wavefront. Before the DPCM
+evaluator's stage select was copied per hypothesis and component, the worst
+path ran from that select and missed by 0.28 to 0.48 ns in two runs. The
+size of each unit comes from a run before that change, which keeps
 every unit as a module of its own (``make synth`` with ``SYNTH_KEEP`` set to
 the fourteen modules of the table), which gives up optimisation across the
 borders. Its figures are listed in

@@ -86,7 +86,7 @@ frame.
 | Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Decoder, 1920x1080 with 1912x2 slices and 72x1080 with 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`, `tb_throughput_72`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.28 ns (missed; 993,424 cells, 124,175 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.35 ns (missed; 997,870 cells, 124,458 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
 | Mutants killed | every row, at most 2 waived | first 30 rows: 25 killed, 2 waived, 3 whose lines are gone; 22 later rows: 12 killed, 6 survived, 3 that do not build, 1 whose line is gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
@@ -105,8 +105,9 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
   slices, because the neighbourhood store takes a fifth clock for the first
   block of a segment. Frames under 80 pixels wide also wait in the store for
   the blocks of the row above.
-* Synthesis misses 12.5 ns by 0.28 ns on a DPCM step path of the encoder,
-  and the design has grown to 18.5 mm² with the evaluators. The per-slice
+* Synthesis misses 12.5 ns by 0.35 ns on the line 1 step of the
+  reconstruction's DPCM wavefront in the decoder, and the design has grown
+  to 18.5 mm² with the evaluators. The per-slice
   contexts of the parser are still in flops.
 * Six mutants of the neighbourhood store, the parser's rate control, the
   reconstruction wavefront and the mux context store survive. Those units
