@@ -85,7 +85,8 @@ frame.
 | Encoder throughput, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 3.997 (missed) | `test` (`tb_throughput_480`) |
 | Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
-| Decoder, 1920x1080 with 1912x2 slices and 72x1080 with 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`, `tb_throughput_72`) |
+| Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
+| Encoder and decoder, 1920x1080, 1912x2 slices, 10 bpp | 4 pixels per clock | encoder 3.903, decoder 61 clocks short (both missed) | `test` (`tb_throughput_1912`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.35 ns (missed; 997,870 cells, 124,458 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
 | Mutants killed | every row, at most 2 waived | first 30 rows: 25 killed, 2 waived, 3 whose lines are gone; 22 later rows: 12 killed, 6 survived, 3 that do not build, 1 whose line is gone | `mutants` |
 
@@ -102,9 +103,11 @@ check on every slice, block and pixel with every mode.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
 * With every mode the encoder reaches 3.997 pixels per clock on 480-pixel
-  slices, because the neighbourhood store takes a fifth clock for the first
-  block of a segment. Frames under 80 pixels wide also wait in the store for
-  the blocks of the row above.
+  slices and 3.903 on 1912-pixel slices beside an 8-pixel last slice, and
+  the decoder loses 61 clocks in the latter frame. The evaluators hold the
+  neighbourhood store's fork at times, and the store takes a fifth clock for
+  the first block of a segment. Frames under 80 pixels wide also wait in the
+  store for the blocks of the row above.
 * Synthesis misses 12.5 ns by 0.35 ns on the line 1 step of the
   reconstruction's DPCM wavefront in the decoder, and the design has grown
   to 18.5 mm² with the evaluators. The per-slice
