@@ -183,6 +183,8 @@ module sch_enc_nbr_tb
   int unsigned rate_misses = 0;
   int unsigned traced_blocks = 0;
   int          rate_lateness = 0;
+  int          first_lateness     [Consumers];
+  int unsigned rate_drifts = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1060,6 +1062,9 @@ module sch_enc_nbr_tb
     if (FULL_RATE && rate_misses != 0) begin
       fail($sformatf("%0d blocks left later than four clocks a block", rate_misses));
     end
+    if (FULL_RATE && rate_drifts != 0) begin
+      fail($sformatf("%0d blocks left later than the first block of their frame", rate_drifts));
+    end
     $display("INFO sch_enc_nbr_tb: predictors %0d %0d %0d %0d %0d %0d %0d", pred_seen[1],
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
     $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
@@ -1118,6 +1123,13 @@ module sch_enc_nbr_tb
               end
               if (lateness > FullRateLatency) begin
                 rate_misses++;
+              end
+              // The first block of a frame starts a segment, the slowest case, so
+              // a later block taken later still has lost a clock for good.
+              if (take_index[consumer] == 0) begin
+                first_lateness[consumer] = lateness;
+              end else if (lateness > first_lateness[consumer]) begin
+                rate_drifts++;
               end
             end
             check_take(consumer);
