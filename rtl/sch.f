@@ -56,6 +56,7 @@ rtl/sch_dec_parse_pkg.sv
 rtl/sch_dec_parse_fetch.sv
 rtl/sch_dec_parse_buffer.sv
 rtl/sch_dec_parse_seq.sv
+rtl/sch_dec_parse_ctx_store.sv
 rtl/sch_dec_parse_demux.sv
 rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_header.sv

@@ -60,13 +60,11 @@ module sch_dec_parse_demux
     output logic                            overrun_pulse
 );
 
-  localparam int Cols = MaxSlicesPerRow;
-
   // ===========================================================================
   // Contexts
   // ===========================================================================
 
-  ctx_t [     Cols-1:0] store;
+  ctx_t                 stored;
   ctx_t                 current;
   ctx_t                 upcoming;
   ctx_t                 step_next;
@@ -80,6 +78,7 @@ module sch_dec_parse_demux
   logic [SliceColW-1:0] source_col;
   logic                 source_fresh;
   logic                 source_valid;
+  logic                 source_found;
   logic                 load_current;
   logic                 load_upcoming;
   logic                 fire;
@@ -91,7 +90,7 @@ module sch_dec_parse_demux
   assign source_fresh   = source_is_next ? next_fresh : seg_row == '0;
   assign base_col       = source_col;
   assign base_row       = source_is_next ? next_slice_row : slice_row;
-  assign source_valid   = !source_fresh || base_valid;
+  assign source_valid   = source_found && (!source_fresh || base_valid);
 
   always_comb begin
     if (source_fresh) begin
@@ -100,7 +99,7 @@ module sch_dec_parse_demux
       source.grant     = frame.fresh_grant;
       source.base      = base_line;
     end else begin
-      source = (32'(source_col) < Cols) ? store[source_col] : '0;
+      source = stored;
     end
   end
 
@@ -326,11 +325,22 @@ module sch_dec_parse_demux
   // Context and load state
   // ===========================================================================
 
-  always_ff @(posedge clk) begin
-    if (fire && segment_end) begin
-      store[col] <= step_next;
-    end
-  end
+  // A fresh slice also waits for a bank, which takes its context at the end
+  // of the segment.
+  sch_dec_parse_ctx_store u_store (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .frame_init(frame_init),
+      .active    (running),
+      .spr       (frame.spr),
+      .col       (col),
+      .lookup_col(source_col),
+      .found     (source_found),
+      .lookup_ctx(stored),
+      .write     (fire && segment_end),
+      .write_last(slice_end),
+      .write_ctx (step_next)
+  );
 
   always_ff @(posedge clk) begin
     if (load_current) begin
