@@ -6,6 +6,7 @@ rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
 rtl/chk/sch_dec_parse_rate_chk.sv
+rtl/chk/sch_dec_parse_ctx_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_dec_recon_above_chk.sv
 rtl/chk/sch_decide_chk.sv

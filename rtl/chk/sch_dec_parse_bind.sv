@@ -80,3 +80,27 @@ bind sch_dec_parse_rate sch_dec_parse_rate_chk u_sch_dec_parse_rate_chk (
     .k_read     (k_read),
     .k_write    (k_write)
 );
+
+bind sch_dec_parse_demux sch_dec_parse_ctx_chk u_sch_dec_parse_ctx_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .frame_init  (frame_init),
+    .fire        (fire),
+    .segment_end (segment_end),
+    .slice_end   (slice_end),
+    .col         (col),
+    .step_next   (step_next),
+    .load        (load_current || load_upcoming),
+    .source_fresh(source_fresh),
+    .source_col  (source_col),
+    .source      (source),
+    .hit         (u_store.hit),
+    .write_hit   (u_store.write_hit),
+    .ready       (u_store.ready),
+    .home        (u_store.home),
+    .start       (u_store.start),
+    .capture     (u_store.capture),
+    .ram_en      (u_store.ram_en),
+    .ram_we      (u_store.ram_we),
+    .ram_addr    (u_store.ram_addr)
+);

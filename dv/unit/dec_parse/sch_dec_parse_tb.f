@@ -18,6 +18,7 @@ rtl/sch_dec_parse_step.sv
 rtl/sch_dec_parse_buffer.sv
 rtl/sch_dec_parse_fetch.sv
 rtl/sch_dec_parse_seq.sv
+rtl/sch_dec_parse_ctx_store.sv
 rtl/sch_dec_parse_demux.sv
 rtl/sch_dec_parse.sv
 rtl/sch_dec_recon_pkg.sv
@@ -32,6 +33,7 @@ rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_window_chk.sv
 rtl/chk/sch_dec_parse_rate_chk.sv
+rtl/chk/sch_dec_parse_ctx_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_chk.sv
