@@ -23,7 +23,7 @@ UNIT_TESTS += dec_parse_small dec_parse_narrow dec_parse_wide_rate dec_parse_wid
   dec_parse_sparse dec_parse_sparse_single dec_parse_deep_rate dec_parse_verilator \
   dec_parse_rc_small dec_parse_rc_narrow dec_parse_rc_wide dec_parse_rc_sliver \
   dec_parse_rc_long dec_parse_rc_reset dec_parse_rc_random_start dec_parse_rc_corrupt \
-  dec_parse_dpcm_rate dec_parse_dpcm_column_rate dec_parse_pair_rate dec_parse_sliver_rate \
+  dec_parse_dpcm_rate dec_parse_dpcm_column_rate dec_parse_pair_rate dec_parse_sliver_rate dec_parse_reset_wide \
   dec_parse_model_small dec_parse_model_narrow dec_parse_model_wide dec_parse_model_sliver \
   dec_parse_model_column dec_parse_model_reset dec_parse_model_random_start dec_parse_model_nobp \
   dec_parse_model_corrupt dec_parse_model_corrupt_narrow
@@ -63,6 +63,7 @@ TEST_dec_parse_model_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_
 TEST_dec_parse_model_wide         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,43,$(DEC_PARSE_DEEP) MODEL=1)
 TEST_dec_parse_model_sliver       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,44,$(DEC_PARSE_SLIVER) MODEL=1)
 TEST_dec_parse_model_column       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,45,$(DEC_PARSE_COLUMN) MODEL=1 THROUGHPUT=1)
+TEST_dec_parse_reset_wide         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,19,$(DEC_PARSE_WIDE) MODEL=1 MID_RESET=1,sch_dec_parse)
 TEST_dec_parse_model_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,46,$(DEC_PARSE_SPR17) MODEL=1 MID_RESET=1)
 TEST_dec_parse_model_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,47,$(DEC_PARSE_SMALL) MODEL=1,sch_dec_parse)
 TEST_dec_parse_model_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,48,$(DEC_PARSE_SMALL) MODEL=1 SCH_HAS_BP=0)
