@@ -204,10 +204,10 @@ Mux funnels (H, Y, Co, Cg)   Partial word of up to 47 bits and its     Same word
 Parser fetch                 Read row, read beat, read done,           Flops, 32 entries
                              allocated, landed and freed lines, next
                              slice base, consumer row and base
-Parser demux                 Slot grant of the next step, header and   Flops, 30 entries
-                             component funnels with their drop and
+Parser demux                 Slot grant of the next step, header and   ``sch_ram_sp``, with
+                             component funnels with their drop and     three banks in flops
                              fill counts, bits left, byte offset,
-                             window base
+                             window base (613 bits)
 Parser read buffer           Read window of the slice column           RAM (section 5)
 Parser rate control          Fullness (16 bits), QP of the last eight  Flops, 32 entries
                              blocks, block count modulo 8 and a flag
@@ -241,6 +241,7 @@ Line P1 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
@@ -258,7 +259,8 @@ and is rounded up to a power of two so that its pointers wrap by themselves.
 A line of the read buffer holds two beats. A word of the k context holds the
 k of every component and group of one block column of the frame. The mux
 context RAM is addressed by the slice column and the word of the context,
-nine 64-bit words to a column in a block of 16.
+nine 64-bit words to a column in a block of 16, and the parser's context RAM
+in the same way with ten words.
 
 6 Frame Sequencing
 ==================
@@ -449,6 +451,13 @@ that row. Read beats are joined in pairs into lines. A landing line waits
 in a register while the lookahead reads, and takes the RAM port once the next
 line lands, so no more than one line is ever held.
 
+The fetch keeps the state of every column in flops (102 bits a column). In
+one clock it reads the visited column, the column of the next context's
+base, the column of the landing line and the two columns of the lookahead,
+and updates the picked, consumed and ended columns. A single-port RAM cannot
+serve this, and the 3,264 bits of all 32 columns stay under the 4,096 bits
+at which the RAM wrapper turns to macros.
+
 8.2 Decoder model and lookahead
 -------------------------------
 
@@ -481,9 +490,68 @@ of a group follow each other as one-hot vectors, so each code costs an AND-OR
 instead of a shift and an add. A short substream reads zeros past its fill,
 so the step still completes. Group values are decoded a clock after their
 step, off the step loop, and the block is pushed a clock after its step 3.
+
 The demux keeps the running context and the next segment's context in
-registers, and writes the running one back to the per-column store at the
-end of its segment.
+registers. Between its segments a slice column's context (613 bits) is kept
+in the context store, which has three banks of one context in flops and one
+512x64 SRAM behind them, as the mux does (section 7.2). A bank holds a
+context, its slice column and ready and changed flags. The store keeps the
+running column, the next column and the one after it in banks. The running
+or next context is loaded only from the bank of its column, and waits while
+the column has none. This holds for the first segment of a slice as well,
+whose context is fresh, because the bank takes the context at the end of the
+segment. At a segment end the running column's bank takes the updated
+context and is marked changed, unless the slice ends.
+
+When one of the three columns has no bank, a job takes the bank of another
+column. It writes that bank back to the SRAM if it changed, then reads the
+new column if its slice has a segment behind it, ten words each way. With
+nothing to write or read, the bank is ready at once. One job runs at a time.
+Its clocks, counted from the clock in which it starts, are given in the
+following table.
+
+========  =========================================================
+Clock     Action
+========  =========================================================
+0         Bank, its old column and the new column are taken, and the
+          bank stops answering lookups
+1 to 10   Words 0 to 9 of the old column are written
+11 to 20  Words 0 to 9 of the new column are read
+12 to 21  Each word is taken into the bank a clock after its read
+22        The bank answers lookups, and the next job may start
+========  =========================================================
+
+A job that only writes ends at clock 10 and one that only reads at clock 11,
+so its bank answers one clock later. With one to three slices per row every
+column keeps its bank, and the SRAM is not used.
+
+With four or more slices per row a slice switch runs as follows at full
+rate. The last step of column ``c`` fires in clock ``T``, and the bank of
+``c`` takes the updated context. In ``T + 1`` the running column is
+``c + 1``, and column ``c + 2`` already sits in a bank, so the next context
+and its lookahead load in ``T + 1``, as with contexts in flops. Column
+``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank of ``c``,
+which is the only bank that is not held, and the bank answers from
+``T + 23``. A full slice is at least 64 pixels wide, so its segment takes
+at least 32 clocks, the next switch comes no earlier than ``T + 32``, and
+column ``c + 3`` is needed from ``T + 33`` on.
+
+The last slice of a row can be one block wide, and its segment then takes
+four clocks. The job that starts in it runs on into the segment of column 0,
+so the next context is found 18 clocks into the segment of column 0 and
+8 clocks into the segment of column 1. The third job is on time again. The
+lookahead still fills before each switch, and a frame of five slices per row
+with an 8-pixel last slice parses at 4.00 clocks per block
+(``make run-dec_parse_sliver_rate``).
+
+The banks, the job and one open flag per slice column are reset, and are
+cleared again at frame start. A column is read from the SRAM only while its
+open flag is set. Only a segment end of the running frame sets the flag, and
+a changed bank is written back before it is reused, so no word left by an
+earlier frame or before a reset is ever read. The store's checker asserts
+this with a written flag per SRAM word, which reset and frame start clear.
+It also compares every context loaded with the one its column left at its
+last segment end.
 
 8.4 k context and rate control
 ------------------------------
