@@ -78,13 +78,14 @@ module sch_dec_parse_ctx_store
   logic [SliceColW-1:0]                victim_home;
   logic                                target_open;
 
-  function automatic logic [SliceColW-1:0] next_col(logic [SliceColW-1:0] from);
-    return (from + 1'b1 >= spr) ? '0 : from + 1'b1;
+  function automatic logic [SliceColW-1:0] next_col(logic [SliceColW-1:0] from,
+                                                    logic [SliceColW-1:0] count);
+    return (from + 1'b1 >= count) ? '0 : from + 1'b1;
   endfunction
 
   assign target_col[0] = col;
-  assign target_col[1] = next_col(col);
-  assign target_col[2] = next_col(next_col(col));
+  assign target_col[1] = next_col(col, spr);
+  assign target_col[2] = next_col(next_col(col, spr), spr);
 
   always_comb begin
     have     = '0;
