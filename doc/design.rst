@@ -900,12 +900,15 @@ sch_decide      82,404     17,156      1.43        0
 sch_ent_enc     12,781     1,621       0.18        0
 sch_mux         106,394    15,382      1.76        1
 sch_fm_agent    9,664      1,627       0.15        0
-sch_dec_parse   206,314    30,052      3.75        5
+sch_dec_parse   144,996    14,091      2.69        6
 sch_dec_recon   155,862    11,441      2.54        4
 sch_dec_out     7,662      1,482       1.18        4
 Total           1,000,216  124,814     18.64       27
 ==============  =========  ==========  ==========  ======
 
-The parser's per-slice contexts are still held in flops and make up much of
-its registers. The block-prediction evaluator holds two copies of its
+The parser's row comes from a later run, ``make synth`` with ``SYNTH_KEEP``
+set to ``sch_dec_parse`` alone, after its demux contexts moved into the SRAM
+(section 8.3). The same command on the design before that change gave the
+parser 205,967 cells, 30,052 registers, 3.73 mm² and 5 macros. The total
+row is that of the earlier run. The block-prediction evaluator holds two copies of its
 40-column search window, and the decision two banks of every candidate.

@@ -110,8 +110,7 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
   store for the blocks of the row above.
 * Synthesis misses 12.5 ns by 0.35 ns on the line 1 step of the
   reconstruction's DPCM wavefront in the decoder, and the design has grown
-  to 18.5 mm² with the evaluators. The per-slice
-  contexts of the parser are still in flops.
+  to 18.5 mm² with the evaluators.
 * Six mutants of the neighbourhood store, the parser's rate control, the
   reconstruction wavefront and the mux context store survive. Those units
   stay out of the mutant run until each survivor has a test or an
