@@ -910,5 +910,6 @@ The parser's row comes from a later run, ``make synth`` with ``SYNTH_KEEP``
 set to ``sch_dec_parse`` alone, after its demux contexts moved into the SRAM
 (section 8.3). The same command on the design before that change gave the
 parser 205,967 cells, 30,052 registers, 3.73 mm² and 5 macros. The total
-row is that of the earlier run. The block-prediction evaluator holds two copies of its
-40-column search window, and the decision two banks of every candidate.
+row is that of the earlier run. The block-prediction evaluator holds two
+copies of its 40-column search window, and the decision two banks of every
+candidate.
