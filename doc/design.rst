@@ -523,7 +523,9 @@ Clock     Action
 
 A job that only writes ends at clock 10 and one that only reads at clock 11,
 so its bank answers one clock later. With one to three slices per row every
-column keeps its bank, and the SRAM is not used.
+column keeps its bank, and the SRAM is not used. With one slice per row a
+segment end is a switch only where the slice ends, so the running context
+stays in its register and the next segment goes on from it.
 
 With four or more slices per row a slice switch runs as follows at full
 rate. The last step of column ``c`` fires in clock ``T``, and the bank of
@@ -583,6 +585,24 @@ Rate control follows the block costs in three stages as the blocks leave
 assembly: the fullness update (from ``T`` at block 0 of the slice, clamped
 to 16 bits), the count of thresholds passed, and the table read limited to
 ``QP_MAX``. The result is written to entry ``n mod 8`` of the slice column's
+ring, which block ``n + 8`` reads at least six blocks later. The timing of the
+unit is listed in the following table.
+
+=================================  ========================================
+Event                              Clock
+=================================  ========================================
+k store read, next QP from ring    1 and 2 after step 3 of the block before
+Next k and QP in use               Step 3 of the block before
+k word written                     2 after step 3 of the block
+Fullness, threshold count, ring    2, 3 and 4 after step 3 of the block
+=================================  ========================================
+
+Levels are parsed in 16 bits but passed on ``sch_dblk_if`` in the 14 bits of
+``sch_val_t``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a
+level above 14 bits, and such a level reaches reconstruction reduced to its
+low 14 bits. The k context, the code lengths, the cost and the QP use the
+full value.
+
 8.5 Reconstruction
 ------------------
 
