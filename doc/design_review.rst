@@ -201,3 +201,39 @@ every case worked.
        least ``C - 2`` blocks back, so only frames under 80 pixels wait.
      - ``enc_nbr_full_rate_narrow``, ``tb_throughput_72``
 
+
+4 Review of the Parser Context Store
+====================================
+
+The parser's per-slice demux contexts moved from flops into one SRAM behind
+three banks. A reviewer worked the store's jobs and slice switches through
+one to thirty slices per row, an 8-pixel last slice beside 1912-pixel
+slices, 64-pixel slices at 10 bpp, a partial update, frame start and a reset
+in mid-frame, from the requirements and the design description alone. The
+job length, the single RAM port and the number of banks held in every case.
+The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - The rate-control paragraph of the parser's k context stopped in
+       mid-sentence and lost the ring's read rule and the unit's timing
+       table, which verification of the QP pipeline needs.
+     - minor
+     - The text and the table are restored.
+     - ``dec_parse_rc_small``
+   * - P2
+     - With one slice per row the description of the switch, read as
+       written, starts each segment from the context that the column held
+       before its previous segment.
+     - minor
+     - The description states that with one slice per row a segment end is
+       a switch only where the slice ends, so the running context carries on.
+     - ``tb_slices`` (one slice per row), the store's context comparison
