@@ -79,10 +79,11 @@ def main():
     parser.add_argument("--work", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--rows", nargs="+", default=[], help="ids of single rows to run")
     parser.add_argument("units", nargs="*", help="file stems of the units that have joined CI")
     arguments = parser.parse_args()
 
-    if not arguments.units:
+    if not arguments.units and not arguments.rows:
         sys.exit("no unit has joined the mutant run")
     if not arguments.table.exists():
         sys.exit(f"no mutant table at {arguments.table}")
@@ -90,10 +91,11 @@ def main():
     selected = [
         row
         for row in rows
-        if unit_of(row) in arguments.units and not row["status"].startswith(SKIPPED)
+        if (unit_of(row) in arguments.units or row["id"] in arguments.rows)
+        and not row["status"].startswith(SKIPPED)
     ]
     if not selected:
-        sys.exit("no mutant row belongs to the units given")
+        sys.exit("no mutant row belongs to the units or rows given")
 
     work = arguments.work.resolve()
     work.mkdir(parents=True, exist_ok=True)
