@@ -813,6 +813,74 @@ module sch_mux_tb
   end
 
   // ===========================================================================
+  // Context store
+  // ===========================================================================
+
+  // The testbench keeps the last context each open slice column stored. A
+  // bank marked ready for an open column must hold exactly that context,
+  // whether it stayed in the bank or went through the SRAM, and a step must
+  // read it back unchanged.
+  localparam int Banks = 3;
+
+  sch_mux_pkg::sch_mux_context_t stored_context[int];
+  bit column_open[int];
+  int stale_banks = 0;
+  int stale_reads = 0;
+  int context_checks = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stored_context.delete();
+      column_open.delete();
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        automatic int column = int'(u_dut.u_context.home[b]);
+        if (u_dut.u_context.ready[b] && column_open.exists(column) && column_open[column]) begin
+          context_checks++;
+          if (u_dut.u_context.bank[b] !== stored_context[column]) begin
+            stale_banks++;
+            if (stale_banks <= 4) begin
+              fail($sformatf("bank %0d is ready for column %0d without its last context", b, column
+                   ));
+            end
+          end
+        end
+      end
+      if (u_dut.fire) begin
+        automatic int column = int'(u_dut.held_col);
+        if (column_open.exists(
+                column
+            ) && column_open[column] && u_dut.u_context.current !== stored_context[column]) begin
+          stale_reads++;
+          if (stale_reads <= 4)
+            fail($sformatf("a step of column %0d read a stale context", column));
+        end
+        stored_context[column] = u_dut.u_context.updated;
+        column_open[column] = !u_dut.slice_end;
+      end
+    end
+  end
+
+  // A job runs from its start to the clock that marks its bank ready.
+  localparam int JobLimit = 20;
+
+  int job_clocks = 0;
+  int longest_job = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_clocks = 0;
+    end else if (u_dut.u_context.start || job_clocks != 0) begin
+      job_clocks++;
+      if (u_dut.u_context.start && u_dut.u_context.quick || u_dut.u_context.finish) begin
+        if (job_clocks > longest_job) longest_job = job_clocks;
+        if (job_clocks > JobLimit) fail($sformatf("a context job took %0d clocks", job_clocks));
+        job_clocks = 0;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Main loop and watchdog
   // ===========================================================================
 
@@ -891,6 +959,10 @@ module sch_mux_tb
         context_writes, context_reads, context_misses);
     $display("resets: %0d inside a segment, %0d during a context write-back or load",
              segment_resets, context_resets);
+    $display("context checks: %0d bank-clocks of open columns, %0d stale banks, %0d stale reads",
+             context_checks, stale_banks, stale_reads);
+    if (context_writes != 0 && context_checks == 0) fail("no bank of an open column was checked");
+    $display("longest context job: %0d clocks", longest_job);
     if (SCENARIO == ScenarioContext) begin
       if (context_misses != 0) fail($sformatf("%0d steps waited for a context", context_misses));
       if (context_writes == 0 || context_reads == 0) fail("the context SRAM was never used");
