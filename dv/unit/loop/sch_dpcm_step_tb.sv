@@ -45,6 +45,7 @@ module sch_dpcm_step_tb
       seed = 1;
     end
     void'($urandom(seed));
+    $display("START sch_dpcm_step_tb: %0d vectors, seed %0d", VECTORS, seed);
 
     for (int vector = 0; vector < VECTORS; vector++) begin
       logic [       2:0] index;

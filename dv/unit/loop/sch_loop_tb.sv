@@ -678,6 +678,7 @@ module sch_loop_tb
     end
     void'($urandom(seed));
     loop_seed(int'(seed));
+    $display("START sch_loop_tb: scenario %0d, %0d frames, seed %0d", SCENARIO, FRAMES, seed);
 
     rst_n          = 1'b0;
     nbr_valid      = 1'b0;
