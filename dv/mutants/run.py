@@ -19,6 +19,10 @@ from run_tests import judge as judge_test, run_logged  # noqa: E402
 
 SKIPPED = ("no-build", "gone", "waived")
 
+# A row whose test is the proof passes only if its mutant is proved equivalent
+# to the original module, and an undecided or failed proof is a survivor.
+PROOF = "equiv"
+
 
 def copy_tree(destination):
     if destination.exists():
@@ -65,12 +69,25 @@ def run_row(row, work, timeout):
     if not apply(row, tree):
         return row["id"], "gone"
     log_path = work / f"{row['id']}.log"
-    command = ["make", "--no-print-directory", "-s", f"BUILD={tree / 'build'}", f"run-{row['test']}"]
+    if row["test"] == PROOF:
+        command = [
+            sys.executable,
+            str(ROOT / "dv/mutants/prove.py"),
+            f"--gold={ROOT}",
+            f"--gate={tree}",
+            f"--file={row['file']}",
+            f"--work={tree / 'build/proof'}",
+        ]
+    else:
+        command = ["make", "--no-print-directory", "-s", f"BUILD={tree / 'build'}", f"run-{row['test']}"]
     returncode = run_logged(command, log_path, timeout, cwd=tree)
     if returncode is None:
         return row["id"], "timeout"
     shutil.rmtree(tree)
-    return row["id"], judge(returncode, log_path.read_text(errors="replace"))
+    status = judge(returncode, log_path.read_text(errors="replace"))
+    if row["test"] == PROOF:
+        status = {"survived": "proved equivalent", "killed": "survived"}.get(status, status)
+    return row["id"], status
 
 
 def main():
