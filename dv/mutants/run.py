@@ -95,7 +95,7 @@ def main():
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/table.tsv")
     parser.add_argument("--work", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
     parser.add_argument("--rows", nargs="+", default=[], help="ids of single rows to run")
     parser.add_argument("units", nargs="*", help="file stems of the units that have joined CI")
     arguments = parser.parse_args()
