@@ -67,6 +67,7 @@ def run_row(row, work, timeout):
     tree = work / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
+        shutil.rmtree(tree)
         return row["id"], "gone"
     log_path = work / f"{row['id']}.log"
     if row["test"] == PROOF:
