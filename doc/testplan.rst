@@ -519,3 +519,44 @@ The present bench has the following limits.
   the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow
   the frame's last line, and the test accepts either.
+
+5 Mutants
+=========
+
+The mutant table holds one-line faults of the RTL, which are deliberate test
+bugs and are applied only to copies of the tree. ``draw.py`` draws the lines
+of a unit with ``shuf`` from a given seed and picks each fault from a fixed
+list of operators. It only adds rows, and the table is committed before any
+of its new rows is run. ``run.py`` applies each row to its own copy and runs
+the unit test named in the row, at most four at a time. A test that fails on
+a check, an assertion or its cycle watchdog kills the mutant. A copy whose
+test prints no START line is a build error, and a wall-clock time-out is no
+kill.
+
+A row whose test is ``equiv`` is proved instead. Yosys reads the original
+and the mutated module with their packages, matches the registers and wires
+by name and proves the matched points equal by induction over two clocks.
+An unproven or failed proof counts as a survivor.
+
+``make mutants`` runs the rows of the units that have joined the run, and
+``run.py --rows`` runs single rows. The states of a row are listed in the
+following table.
+
+=====================  ======================================================
+State                  Meaning
+=====================  ======================================================
+``drawn``              Not yet run
+``killed``             The named test failed on the mutant
+``survived``           The named test passed on the mutant, or the proof
+                       failed
+``proved equivalent``  The proof showed the mutant equal to the original
+``waived: REASON``     Equivalent by reading, at most two rows
+``gone``               The old text is no longer in the file
+``no-build``           The copy did not build
+=====================  ======================================================
+
+A unit joins the run once every row of it is killed, proved or waived. The
+neighbourhood store, the parser's rate control, the reconstruction wavefront
+and the mux context store each have a survivor and stay out. The
+neighbourhood predictor, whose rows are killed or proved equivalent, stays out
+while the store is reworked.
