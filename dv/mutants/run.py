@@ -19,6 +19,10 @@ from run_tests import judge as judge_test, run_logged  # noqa: E402
 
 SKIPPED = ("no-build", "gone", "waived")
 
+# A row whose test is the proof passes only if its mutant is proved equivalent
+# to the original module, and an undecided or failed proof is a survivor.
+PROOF = "equiv"
+
 
 def copy_tree(destination):
     if destination.exists():
@@ -63,14 +67,28 @@ def run_row(row, work, timeout):
     tree = work / row["id"]
     copy_tree(tree)
     if not apply(row, tree):
+        shutil.rmtree(tree)
         return row["id"], "gone"
     log_path = work / f"{row['id']}.log"
-    command = ["make", "--no-print-directory", "-s", f"BUILD={tree / 'build'}", f"run-{row['test']}"]
+    if row["test"] == PROOF:
+        command = [
+            sys.executable,
+            str(ROOT / "dv/mutants/prove.py"),
+            f"--gold={ROOT}",
+            f"--gate={tree}",
+            f"--file={row['file']}",
+            f"--work={tree / 'build/proof'}",
+        ]
+    else:
+        command = ["make", "--no-print-directory", "-s", f"BUILD={tree / 'build'}", f"run-{row['test']}"]
     returncode = run_logged(command, log_path, timeout, cwd=tree)
     if returncode is None:
         return row["id"], "timeout"
     shutil.rmtree(tree)
-    return row["id"], judge(returncode, log_path.read_text(errors="replace"))
+    status = judge(returncode, log_path.read_text(errors="replace"))
+    if row["test"] == PROOF:
+        status = {"survived": "proved equivalent", "killed": "survived"}.get(status, status)
+    return row["id"], status
 
 
 def main():
@@ -78,11 +96,12 @@ def main():
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/table.tsv")
     parser.add_argument("--work", type=Path, default=ROOT / "build/mutants")
     parser.add_argument("--timeout", type=int, default=600)
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 1))
+    parser.add_argument("--rows", nargs="+", default=[], help="ids of single rows to run")
     parser.add_argument("units", nargs="*", help="file stems of the units that have joined CI")
     arguments = parser.parse_args()
 
-    if not arguments.units:
+    if not arguments.units and not arguments.rows:
         sys.exit("no unit has joined the mutant run")
     if not arguments.table.exists():
         sys.exit(f"no mutant table at {arguments.table}")
@@ -90,10 +109,11 @@ def main():
     selected = [
         row
         for row in rows
-        if unit_of(row) in arguments.units and not row["status"].startswith(SKIPPED)
+        if (unit_of(row) in arguments.units or row["id"] in arguments.rows)
+        and not row["status"].startswith(SKIPPED)
     ]
     if not selected:
-        sys.exit("no mutant row belongs to the units given")
+        sys.exit("no mutant row belongs to the units or rows given")
 
     work = arguments.work.resolve()
     work.mkdir(parents=True, exist_ok=True)
