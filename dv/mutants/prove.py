@@ -42,18 +42,13 @@ def reads(root, file, top, work, name):
 # =============================================================================
 
 
-# Registers and wires are matched by name, and the matched points are proved
-# equal by induction over two clocks.
-def proof_script(gold, gate, file, top):
+# The partitions that eqy cuts from the matched points are each proved by
+# induction over a few clocks.
+def eqy_config(gold, gate, file, top):
     return (
-        read_script(gold, file, top)
-        + f"rename {top} gold\ndesign -stash gold\n"
-        + read_script(gate, file, top)
-        + f"rename {top} gate\ndesign -stash gate\n"
-        + "design -copy-from gold -as gold gold\n"
-        + "design -copy-from gate -as gate gate\n"
-        + "equiv_make gold gate equiv\nhierarchy -top equiv\nasync2sync\n"
-        + "equiv_struct\nequiv_simple -seq 2\nequiv_induct -seq 2\nequiv_status -assert\n"
+        "[gold]\n" + read_script(gold, file, top)
+        + "\n[gate]\n" + read_script(gate, file, top)
+        + "\n[strategy sat]\nuse sat\ndepth 5\n"
     )
 
 
@@ -63,6 +58,7 @@ def main():
     parser.add_argument("--gate", type=Path, required=True, help="tree with the mutated module")
     parser.add_argument("--file", required=True, help="RTL file of the module")
     parser.add_argument("--work", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=4, help="partitions proved at once")
     arguments = parser.parse_args()
 
     top = Path(arguments.file).stem
@@ -81,18 +77,20 @@ def main():
         print(f"FAIL prove.py: original {top} does not read")
         return 1
 
-    script = work / "proof.ys"
-    script.write_text(
-        proof_script(arguments.gold.resolve(), arguments.gate.resolve(), arguments.file, top)
+    config = work / "proof.eqy"
+    config.write_text(
+        eqy_config(arguments.gold.resolve(), arguments.gate.resolve(), arguments.file, top)
+    )
+    result = subprocess.run(
+        ["eqy", "-f", str(config), "-d", str(work / "eqy"), "-j", str(arguments.jobs)],
+        capture_output=True,
+        text=True,
     )
     log = work / "proof.log"
-    result = subprocess.run(
-        ["yosys", "-q", "-l", str(log), str(script)], capture_output=True, text=True
-    )
-    status = [line.strip() for line in log.read_text().splitlines() if "proven" in line]
-    print("\n".join(status[-2:]))
-    proven = "Equivalence successfully proven!" in log.read_text()
-    if result.returncode == 0 and proven:
+    log.write_text(result.stdout + result.stderr)
+    summary = [line.strip() for line in result.stdout.splitlines() if "DONE" in line]
+    print("\n".join(summary[-1:]))
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout:
         print(f"PASS prove.py: {top} proved equivalent to its mutant")
         return 0
     print(f"FAIL prove.py: {top} not proved equivalent (exit {result.returncode})")
