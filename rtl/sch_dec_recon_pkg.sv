@@ -67,38 +67,115 @@ package sch_dec_recon_pkg;
   } rc_pre_t;
 
   typedef struct packed {
-    sch_tag_t                          tag;
-    sch_mode_e                         mode;
-    logic [QpW-1:0]                    block_qp;
-    logic                              bp_refused;
-    logic                              dpcm;
-    logic                              depth10;
-    logic                              left_edge;
-    logic [2:0]                        pred;
-    logic [2:0][ShiftW-1:0]            shift;
-    sch_level_t [2:0][BlockPixels-1:0] level;
-    sch_ycc_t [BlockW:0]               upper;
-    sch_blk_t                          pix;
-  } rc_blk_t;
-
-  // One column pair of line 1, handed on from line 0 one step later
-  typedef struct packed {
-    logic [1:0]             pair;
-    logic                   dpcm;
-    logic                   depth10;
-    logic                   left_edge;
-    logic [2:0]             pred;
-    logic [2:0][ShiftW-1:0] shift;
-    sch_level_t [2:0][1:0]  level;
-    sch_ycc_t [1:0]         own;
-    sch_ycc_t [1:0]         upper;
-  } rc_pair_t;
-
-  typedef struct packed {
     sch_tag_t       tag;
     sch_mode_e      mode;
     logic [QpW-1:0] qp;
     logic           bp_refused;
   } rc_info_t;
+
+  // ---------------------------------------------------------------------------
+  // DPCM wavefront
+  // ---------------------------------------------------------------------------
+  localparam int DeltaW = 12;
+  localparam int StepW = SmpW + 3;
+
+  typedef logic signed [DeltaW-1:0] rc_delta_t;
+
+  // Levels are held as their dequantized steps q 2^s, formed on the take.
+  typedef struct packed {
+    rc_info_t                         info;
+    logic                             dpcm;
+    logic                             depth10;
+    logic                             left_edge;
+    logic [2:0]                       pred;
+    rc_delta_t [2:0][BlockPixels-1:0] delta;
+    sch_ycc_t [BlockW:0]              upper;
+    sch_blk_t                         pix;
+  } rc_blk_t;
+
+  // One column pair of line 1, handed on from line 0 one step later
+  typedef struct packed {
+    rc_info_t             info;
+    logic [1:0]           pair;
+    logic                 dpcm;
+    logic                 depth10;
+    logic                 left_edge;
+    logic [2:0]           pred;
+    rc_delta_t [2:0][1:0] delta;
+    sch_ycc_t [1:0]       own;
+    sch_ycc_t [1:0]       upper;
+  } rc_pair_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // Dequantized step q 2^s of a DPCM sample, saturated to 12 bits. A prediction
+  // in range plus 2047 or minus 2048 always clamps, so the sample equals that
+  // of recon_pow2 wherever its 25-bit sum does not wrap, which holds for every
+  // shift up to 10 (QP 19).
+  function automatic rc_delta_t dpcm_delta(sch_level_t q, logic [ShiftW-1:0] s);
+    logic signed [LevelW+10:0] full;
+    full = (LevelW + 11)'(q) <<< s;
+    if (full > (LevelW + 11)'(2 ** (DeltaW - 1) - 1)) return {1'b0, {(DeltaW - 1) {1'b1}}};
+    if (full < -(LevelW + 11)'(2 ** (DeltaW - 1))) return {1'b1, {(DeltaW - 1) {1'b0}}};
+    return DeltaW'(full);
+  endfunction
+
+  // Reconstruction of one DPCM sample, clamp(clamp(pred) + delta), written so
+  // that the left neighbour a meets only comparisons with thresholds and a
+  // single adder. Every other operand is summed first, because a is the
+  // sample before in the same clock.
+  function automatic sch_smp_t dpcm_sample(logic [2:0] pred, sch_smp_t a, sch_smp_t b, sch_smp_t c,
+                                           rc_delta_t delta, int comp, logic depth10);
+    logic signed [StepW-1:0] high;
+    logic signed [StepW-1:0] low;
+    logic signed [StepW-1:0] top;
+    logic signed [StepW-1:0] bottom;
+    logic signed [StepW-1:0] offset;
+    logic signed [StepW-1:0] rise;
+    logic signed [StepW-1:0] sum;
+    logic                    halved;
+    high = StepW'(comp_high(comp, depth10));
+    low  = StepW'(comp_low(comp, depth10));
+
+    // predictors without the left neighbour
+    if (pred == 3'd2 || pred == 3'd3) begin
+      sum = StepW'(pred == 3'd2 ? b : c);
+      if (sum > high) sum = high;
+      if (sum < low) sum = low;
+      sum = sum + StepW'(delta);
+      if (sum > high) return SmpW'(high);
+      if (sum < low) return SmpW'(low);
+      return SmpW'(sum);
+    end
+
+    // prediction (a + offset) >> halved
+    halved = !(pred == 3'd1 || pred == 3'd4 || pred == 3'd5);
+    case (pred)
+      3'd1:    offset = '0;
+      3'd4:    offset = StepW'(b) - StepW'(c);
+      3'd5:    offset = (StepW'(b) - StepW'(c)) >>> 1;
+      3'd6:    offset = 2 * StepW'(b) - StepW'(c);
+      default: offset = StepW'(b);
+    endcase
+    top    = halved ? 2 * high + 1 : high;
+    bottom = halved ? 2 * low : low;
+    rise   = offset + (halved ? 2 * StepW'(delta) : StepW'(delta));
+
+    // prediction clamped, then the sample
+    if (StepW'(a) > top - offset) begin
+      sum = high + StepW'(delta);
+      return sum > high ? SmpW'(high) : (sum < low ? SmpW'(low) : SmpW'(sum));
+    end
+    if (StepW'(a) < bottom - offset) begin
+      sum = low + StepW'(delta);
+      return sum > high ? SmpW'(high) : (sum < low ? SmpW'(low) : SmpW'(sum));
+    end
+    if (StepW'(a) > top - rise) return SmpW'(high);
+    if (StepW'(a) < bottom - rise) return SmpW'(low);
+    sum = StepW'(a) + rise;
+    return halved ? SmpW'(sum >>> 1) : SmpW'(sum);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

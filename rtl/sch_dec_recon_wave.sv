@@ -47,17 +47,20 @@ module sch_dec_recon_wave
   end
 
   always_comb begin
-    next_blk            = '0;
-    next_blk.tag        = pre.tag;
-    next_blk.mode       = pre.mode;
-    next_blk.block_qp   = pre.block_qp;
-    next_blk.bp_refused = pre.bp_refused;
-    next_blk.dpcm       = pre.mode == ModeDpcm;
-    next_blk.depth10    = pre.depth10;
-    next_blk.left_edge  = pre.left_edge;
-    next_blk.pred       = pre.above ? pick_predictor(pre.error) : 3'd1;
-    next_blk.shift      = pre.shift;
-    next_blk.level      = pre.level;
+    next_blk                 = '0;
+    next_blk.info.tag        = pre.tag;
+    next_blk.info.mode       = pre.mode;
+    next_blk.info.qp         = pre.block_qp;
+    next_blk.info.bp_refused = pre.bp_refused;
+    next_blk.dpcm            = pre.mode == ModeDpcm;
+    next_blk.depth10         = pre.depth10;
+    next_blk.left_edge       = pre.left_edge;
+    next_blk.pred            = pre.above ? pick_predictor(pre.error) : 3'd1;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        next_blk.delta[comp][i] = dpcm_delta(pre.level[comp][i], pre.shift[comp]);
+      end
+    end
     for (int x = 0; x <= BlockW; x++) begin
       next_blk.upper[x] = pre.above ? pre.upper[x] : ycc_midpoint(pre.depth10);
     end
@@ -125,27 +128,11 @@ module sch_dec_recon_wave
         a = b;
         c = b;
       end
-      r0 = recon_pow2(
-        dpcm_predict(
-          l0.pred, a, b, c, comp, l0.depth10
-        ),
-        l0.level[comp][x],
-        l0.shift[comp],
-        comp,
-        l0.depth10
-      );
+      r0 = dpcm_sample(l0.pred, a, b, c, l0.delta[comp][x], comp, l0.depth10);
 
       b = get_comp(l0.upper[x+2], comp);
       c = get_comp(l0.upper[x+1], comp);
-      r1 = recon_pow2(
-        dpcm_predict(
-          l0.pred, r0, b, c, comp, l0.depth10
-        ),
-        l0.level[comp][x+1],
-        l0.shift[comp],
-        comp,
-        l0.depth10
-      );
+      r1 = dpcm_sample(l0.pred, r0, b, c, l0.delta[comp][x+1], comp, l0.depth10);
 
       l0_out[0] = set_comp(l0_out[0], comp, l0.dpcm ? r0 : get_comp(l0.pix[x], comp));
       l0_out[1] = set_comp(l0_out[1], comp, l0.dpcm ? r1 : get_comp(l0.pix[x+1], comp));
@@ -153,29 +140,22 @@ module sch_dec_recon_wave
   end
 
   sch_line_t line0;
-  rc_info_t  info;
 
   always_ff @(posedge clk) begin
     if (advance && l0_valid) begin
       l0_left            <= l0_out[1];
       line0[2*l0_pair]   <= l0_out[0];
       line0[2*l0_pair+1] <= l0_out[1];
+      l1.info            <= l0.info;
       l1.pair            <= l0_pair;
       l1.dpcm            <= l0.dpcm;
       l1.depth10         <= l0.depth10;
       l1.left_edge       <= l0.left_edge;
       l1.pred            <= l0.pred;
-      l1.shift           <= l0.shift;
       l1.own             <= {l0.pix[BlockW+2*l0_pair+1], l0.pix[BlockW+2*l0_pair]};
       l1.upper           <= l0_out;
       for (int comp = 0; comp < 3; comp++) begin
-        l1.level[comp] <= {l0.level[comp][BlockW+2*l0_pair+1], l0.level[comp][BlockW+2*l0_pair]};
-      end
-      if (l0_pair == 2'd3) begin
-        info.tag        <= l0.tag;
-        info.mode       <= l0.mode;
-        info.qp         <= l0.block_qp;
-        info.bp_refused <= l0.bp_refused;
+        l1.delta[comp] <= {l0.delta[comp][BlockW+2*l0_pair+1], l0.delta[comp][BlockW+2*l0_pair]};
       end
     end
   end
@@ -202,27 +182,11 @@ module sch_dec_recon_wave
         a = b;
         c = b;
       end
-      s0 = recon_pow2(
-        dpcm_predict(
-          l1.pred, a, b, c, comp, l1.depth10
-        ),
-        l1.level[comp][0],
-        l1.shift[comp],
-        comp,
-        l1.depth10
-      );
+      s0 = dpcm_sample(l1.pred, a, b, c, l1.delta[comp][0], comp, l1.depth10);
 
       b = get_comp(l1.upper[1], comp);
       c = get_comp(l1.upper[0], comp);
-      s1 = recon_pow2(
-        dpcm_predict(
-          l1.pred, s0, b, c, comp, l1.depth10
-        ),
-        l1.level[comp][1],
-        l1.shift[comp],
-        comp,
-        l1.depth10
-      );
+      s1 = dpcm_sample(l1.pred, s0, b, c, l1.delta[comp][1], comp, l1.depth10);
 
       l1_out[0] = set_comp(l1_out[0], comp, l1.dpcm ? s0 : get_comp(l1.own[0], comp));
       l1_out[1] = set_comp(l1_out[1], comp, l1.dpcm ? s1 : get_comp(l1.own[1], comp));
@@ -245,7 +209,7 @@ module sch_dec_recon_wave
   // ===========================================================================
 
   always_comb begin
-    done_info = info;
+    done_info = l1.info;
     for (int x = 0; x < BlockW; x++) begin
       done_pix[x]        = line0[x];
       done_pix[BlockW+x] = line1[x];
