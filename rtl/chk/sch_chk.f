@@ -8,6 +8,7 @@ rtl/chk/sch_dec_parse_window_chk.sv
 rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_dec_recon_above_chk.sv
+rtl/chk/sch_dec_recon_wave_chk.sv
 rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ev_dpcm_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
@@ -28,6 +29,7 @@ rtl/chk/sch_mux_context_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
+rtl/chk/sch_dec_recon_wave_bind.sv
 rtl/chk/sch_decide_bind.sv
 rtl/chk/sch_ev_dpcm_bind.sv
 rtl/chk/sch_ent_enc_bind.sv

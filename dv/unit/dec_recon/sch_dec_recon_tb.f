@@ -17,7 +17,9 @@ rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_dec_recon_above_chk.sv
+rtl/chk/sch_dec_recon_wave_chk.sv
 rtl/chk/sch_dec_recon_bind.sv
+rtl/chk/sch_dec_recon_wave_bind.sv
 dv/unit/dec_recon/sch_dec_recon_tb.sv
 dv/unit/dec_recon/sch_dec_recon_tb.cpp
 dv/model/sch_model.cpp
