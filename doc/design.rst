@@ -532,9 +532,10 @@ Block stage         Levels, row above around the block,  Dequantization and inve
                     predictor errors, Haar outputs,      block-prediction reference and
                     samples of midpoint, two-color and   residual, DPCM predictor errors
                     block prediction                     on Y
-Wavefront line 0    Block record and its step            Inverse core transform, rounding
-                                                         and predictor choice on the load,
-                                                         then line 0 two columns a step
+Wavefront line 0    Block record and its step            Inverse core transform, rounding,
+                                                         predictor choice and DPCM steps
+                                                         on the load, then line 0 two
+                                                         columns a step
 Wavefront line 1    One column pair from line 0          Line 1 one step behind line 0
 Output              Finished block                       ``pix`` and ``rec``, two RAM
                                                          writes
@@ -550,6 +551,26 @@ of the block before in coding order. That block is the left neighbour in the
 slice except at the slice's first block column, where ``a`` and ``c`` are
 replaced by ``b``. The wavefront stops only when line 1 finishes a block while
 the output register is still full.
+
+The two samples of a line form the loop of the wavefront, because the second
+takes the first as its left neighbour ``a`` in the same clock. To keep that
+loop short, the levels are turned into dequantized steps ``q 2^s`` on the
+load, saturated to 12 bits, which changes no sample because a prediction in
+range plus 2047 or minus 2048 always clamps. A sample then compares ``a``
+with four thresholds, summed beforehand from ``b``, ``c`` and the step, which
+decide the clamp of the prediction and that of the sample, and adds one such
+sum to ``a`` (``dpcm_sample`` of the reconstruction package). The predictor
+select, its offsets and both clamps are thereby settled beside the path of
+``a``, and the second sample meets one adder and a comparison behind the
+first. The saturation is exact for every shift up to 10 (QP 19). The
+wavefront's checker asserts that bound and compares every step of both lines
+with ``dpcm_predict`` and a plain clamp.
+
+In the flat run of ``make synth`` (section 12) the line 1 step, from ``l1`` to
+``line1``, missed 12.5 ns by 0.35 ns when each sample still chose its
+predictor, clamped it and added the shifted level behind the left neighbour.
+With the thresholds the wavefront is no longer among the four latest paths
+that the run reports.
 
 The rate-control QP on ``dblk.qp`` sets the shifts of every mode. The block QP
 on ``rec.qp`` is ``QP_MAX`` for midpoint, 0 for two-color and the rate-control
@@ -806,13 +827,17 @@ Feedback after the last candidate   at most 11      ``make run-loop_rate``
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 997,870 cells, of them 124,458 registers, and
-18.51 mm² with 27 SRAM macros, and it misses 12.5 ns by 0.35 ns on the
-line 1 step of the reconstruction's DPCM wavefront. Before the DPCM
-evaluator's stage select was copied per hypothesis and component, the worst
-path ran from that select and missed by 0.28 to 0.48 ns in two runs. The
-size of each unit comes from a run before that change, which keeps
-every unit as a module of its own (``make synth`` with ``SYNTH_KEEP`` set to
+synth``. Built flat it has 1,004,210 cells, of them 124,326 registers, and
+18.57 mm² with 27 SRAM macros, and it meets 12.5 ns with 0.01 ns to spare.
+The latest path runs from the decision's DPCM flag (``last_dpcm``) into the
+second sample of the DPCM evaluator's step (``step1_rec``). The line 1 step
+of the reconstruction's DPCM wavefront, which missed by 0.35 ns before its
+samples were rebuilt from thresholds (section 8.5), is no longer among the
+four latest paths that the run reports. Before the DPCM evaluator's stage
+select was copied per hypothesis and component, the worst path ran from that
+select and missed by 0.28 to 0.48 ns in two runs. The size of each unit
+comes from a run before that change, which keeps every unit as a module of
+its own (``make synth`` with ``SYNTH_KEEP`` set to
 the fourteen modules of the table), which gives up optimisation across the
 borders. Its figures are listed in
 the following table, and its total differs from the flat run by less than
