@@ -3,6 +3,7 @@
 # =============================================================================
 
 DEC_RECON_TB_LIST ?= dv/unit/dec_recon/sch_dec_recon_tb.f
+DEC_RECON_SAMPLE_LIST ?= dv/unit/dec_recon/sch_dec_recon_sample_tb.f
 
 DEC_RECON_SMALL  := FRAME_W=128 FRAME_H=16 SLICE_W=64 SLICE_H=8 BPP=8 QP_INIT=4
 DEC_RECON_NARROW := FRAME_W=200 FRAME_H=12 SLICE_W=64 SLICE_H=6 BPP=6 QP_INIT=2
@@ -21,7 +22,7 @@ UNIT_TESTS += dec_recon_small dec_recon_narrow dec_recon_wide dec_recon_wide8 de
   dec_recon_extremes dec_recon_flat dec_recon_noise dec_recon_corrupt dec_recon_corrupt_wide \
   dec_recon_nobp dec_recon_no10 dec_recon_reset dec_recon_random_start dec_recon_random_above \
   dec_recon_random_wave dec_recon_rate_dpcm \
-  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator
+  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator dec_recon_sample
 
 TEST_dec_recon_small        = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,201,$(DEC_RECON_SMALL) FRAMES=6 REQUIRE_MODES=31)
 TEST_dec_recon_narrow       = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,202,$(DEC_RECON_NARROW) FRAMES=6)
@@ -49,3 +50,4 @@ TEST_dec_recon_rate_mixed   = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_
 TEST_dec_recon_rate_lone    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,222,$(DEC_RECON_LONE) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
 TEST_dec_recon_rate_pair    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,224,$(DEC_RECON_PAIR) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
 TEST_dec_recon_verilator    = $(call verilator_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,223,$(DEC_RECON_NARROW) MID_RESET=1,dec_recon)
+TEST_dec_recon_sample       = $(call sim_cmd,$(DEC_RECON_SAMPLE_LIST),sch_dec_recon_sample_tb,227,)
