@@ -562,9 +562,11 @@ decide the clamp of the prediction and that of the sample, and adds one such
 sum to ``a`` (``dpcm_sample`` of the reconstruction package). The predictor
 select, its offsets and both clamps are thereby settled beside the path of
 ``a``, and the second sample meets one adder and a comparison behind the
-first. The saturation is exact for every shift up to 10 (QP 19). The
-wavefront's checker asserts that bound and compares every step of both lines
-with ``dpcm_predict`` and a plain clamp.
+first. The saturation is exact for every shift up to 10 (QP 19). The form is
+checked against ``dpcm_predict`` and ``recon_pow2`` on random chained sample
+pairs at the ends of the ranges (``make run-dec_recon_sample``). On every
+step of the unit tests the wavefront's checker compares both lines with
+``dpcm_predict`` and a plain clamp, and it asserts the bound on the shift.
 
 In the flat run of ``make synth`` (section 12) the line 1 step, from ``l1`` to
 ``line1``, missed 12.5 ns by 0.35 ns when each sample still chose its
