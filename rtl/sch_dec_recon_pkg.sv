@@ -106,8 +106,6 @@ package sch_dec_recon_pkg;
     sch_ycc_t [1:0]       upper;
   } rc_pair_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-
   // Dequantized step q 2^s of a DPCM sample, saturated to 12 bits. A prediction
   // in range plus 2047 or minus 2048 always clamps, so the sample equals that
   // of recon_pow2 wherever its 25-bit sum does not wrap, which holds for every
@@ -175,7 +173,5 @@ package sch_dec_recon_pkg;
     sum = StepW'(a) + rise;
     return halved ? SmpW'(sum >>> 1) : SmpW'(sum);
   endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
