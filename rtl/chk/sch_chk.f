@@ -9,6 +9,7 @@ rtl/chk/sch_dec_parse_rate_chk.sv
 rtl/chk/sch_dec_parse_ctx_chk.sv
 rtl/chk/sch_dec_recon_chk.sv
 rtl/chk/sch_dec_recon_above_chk.sv
+rtl/chk/sch_dec_recon_wave_chk.sv
 rtl/chk/sch_decide_chk.sv
 rtl/chk/sch_ev_dpcm_chk.sv
 rtl/chk/sch_ent_enc_chk.sv
@@ -29,6 +30,7 @@ rtl/chk/sch_mux_context_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
+rtl/chk/sch_dec_recon_wave_bind.sv
 rtl/chk/sch_decide_bind.sv
 rtl/chk/sch_ev_dpcm_bind.sv
 rtl/chk/sch_ent_enc_bind.sv
