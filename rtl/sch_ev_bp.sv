@@ -96,17 +96,62 @@ module sch_ev_bp
   // ===========================================================================
 
   // Every stage moves only when the output register is free, so a stall
-  // holds the whole pipeline in place.
-  logic advance;
-  logic in_valid;
+  // holds the whole pipeline in place. The skid register takes a block
+  // whenever it is empty, so that a stall or a search in progress does not
+  // hold the neighbourhood store's fork.
+  logic              advance;
+  logic              in_valid;
   logic [PhaseW-1:0] phase;
-  logic last_phase;
-  logic in_slot;
+  logic              last_phase;
+  logic              in_slot;
+  logic              in_load;
+  logic              skid_valid;
+  logic              take;
+  logic              in_fill;
 
   assign advance    = !cand.valid || cand.ready;
   assign last_phase = phase == PhaseW'(Phases - 1);
   assign in_slot    = !in_valid || last_phase;
-  assign nbr.ready  = rst_n && advance && in_slot;
+  assign in_load    = advance && in_slot;
+  assign nbr.ready  = rst_n && !skid_valid;
+  assign take       = nbr.valid && nbr.ready;
+  assign in_fill    = in_load && (skid_valid || take);
+
+  // ===========================================================================
+  // Skid register
+  // ===========================================================================
+
+  sch_blk_t            skid_pix;
+  window_t             skid_above;
+  logic                skid_above_valid;
+  sch_tag_t            skid_tag;
+  logic      [QpW-1:0] skid_qp;
+  sch_kctx_t           skid_k;
+  logic                skid_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (take && !in_load) begin
+      skid_valid <= 1'b1;
+    end else if (in_load) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !in_load) begin
+      skid_pix         <= nbr.pix;
+      skid_above_valid <= nbr.above_valid;
+      skid_tag         <= nbr.tag;
+      skid_qp          <= nbr.qp;
+      skid_k           <= nbr.k;
+      skid_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
+      for (int line = 0; line < Lines; line++) begin
+        skid_above[line] <= nbr.above[line][WindowCols-1:0];
+      end
+    end
+  end
 
   // ===========================================================================
   // Input register
@@ -130,7 +175,7 @@ module sch_ev_bp
       phase    <= '0;
     end else if (advance) begin
       if (in_slot) begin
-        in_valid <= nbr.valid;
+        in_valid <= skid_valid || take;
         phase    <= '0;
       end else begin
         phase <= phase + 1'b1;
@@ -139,20 +184,29 @@ module sch_ev_bp
   end
 
   always_ff @(posedge clk) begin
-    if (nbr.valid && nbr.ready) begin
-      in_pix         <= nbr.pix;
-      in_above_valid <= nbr.above_valid;
-      in_tag         <= nbr.tag;
-      in_qp          <= nbr.qp;
-      in_k           <= nbr.k;
-      in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
+    if (in_fill) begin
+      if (skid_valid) begin
+        in_pix         <= skid_pix;
+        in_above_valid <= skid_above_valid;
+        in_tag         <= skid_tag;
+        in_qp          <= skid_qp;
+        in_k           <= skid_k;
+        in_depth10     <= skid_depth10;
+      end else begin
+        in_pix         <= nbr.pix;
+        in_above_valid <= nbr.above_valid;
+        in_tag         <= nbr.tag;
+        in_qp          <= nbr.qp;
+        in_k           <= nbr.k;
+        in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (nbr.valid && nbr.ready) begin
+    if (in_fill) begin
       for (int line = 0; line < Lines; line++) begin
-        in_above[line] <= nbr.above[line][WindowCols-1:0];
+        in_above[line] <= skid_valid ? skid_above[line] : nbr.above[line][WindowCols-1:0];
       end
     end else if (advance && in_valid && !last_phase) begin
       for (int line = 0; line < Lines; line++) begin

@@ -17,6 +17,9 @@ module sch_ev_bp_chk
     input logic      [  QpW-1:0]                        nbr_qp,
     input logic                                         nbr_above_valid,
     input sch_kctx_t                                    nbr_k,
+    input logic                                         skid_valid,
+    input sch_tag_t                                     skid_tag,
+    input logic                                         in_fill,
     input logic                                         best_done,
     input logic      [KEY_W-1:0]                        best_key,
     input logic                                         err_valid,
@@ -117,9 +120,43 @@ module sch_ev_bp_chk
   assert property (@(posedge clk) !rst_n |-> !nbr_ready)
   else $error("%m: block ready high in reset");
 
-  a_block_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid && nbr_ready |=> !nbr_ready [* 3])
-  else $error("%m: blocks taken closer than four clocks");
+  a_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !nbr_ready)
+  else $error("%m: block taken while the skid register is full");
+
+  a_skid_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
+      skid_valid && $stable(
+      skid_tag
+  ))
+  else $error("%m: skid register lost or changed its block");
+
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  else $error("%m: blocks entered the search closer than four clocks");
+
+  // Blocks leave as candidates in the order they were taken, none lost
+  sch_tag_t taken_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_tags.delete();
+    end else begin
+      if (cand_valid && cand_ready) begin
+        if (taken_tags.size() == 0) begin
+          $error("%m: candidate without a taken block");
+        end else begin
+          if (cand_tag != taken_tags[0]) begin
+            $error("%m: candidate out of order or a block lost");
+          end
+          void'(taken_tags.pop_front());
+        end
+      end
+      if (nbr_valid && nbr_ready) begin
+        taken_tags.push_back(nbr_tag);
+      end
+    end
+  end
 
   a_above_row :
   assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->

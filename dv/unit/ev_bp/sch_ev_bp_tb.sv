@@ -717,10 +717,15 @@ module sch_ev_bp_tb
   endtask
 
   // Runs just after a rising edge on the values the edge sampled.
+  // A block taken into the skid register starts its search once the block
+  // before has had its four clocks, so latency counts from that slot.
+  int unsigned last_slot = 0;
+
   task automatic sample ();
     if (!rst_n) begin
       expected.delete();
       model_taken.delete();
+      last_slot = 0;
       return;
     end
 
@@ -733,8 +738,10 @@ module sch_ev_bp_tb
 
     if (nbr.valid && nbr.ready) begin
       cand_t exp;
-      exp          = expect_bp(pending[0]);
-      exp.taken_at = cycle;
+      exp = expect_bp(pending[0]);
+      exp.taken_at = last_slot != 0 && last_slot + BlockClocks > cycle ?
+          last_slot + BlockClocks : cycle;
+      last_slot = exp.taken_at;
       note_expected(exp, pending[0], pending_kind == 2);
       expected.push_back(exp);
       if (pending_model.size() != 0) begin
