@@ -73,11 +73,14 @@ module sch_ev_xform
   // ===========================================================================
 
   // A block stays four clocks, issuing Y, Co and Cg in turn and resting in
-  // the fourth.
+  // the fourth. The skid register takes the next block whenever it is empty,
+  // so that a waiting candidate or a block in progress does not hold the
+  // neighbourhood store's fork.
   logic                  in_valid;
   logic     [PhaseW-1:0] in_phase;
-  logic                  in_ready;
-  logic                  in_take;
+  logic                  in_load;
+  logic                  in_fill;
+  logic                  take;
   logic     [ SlotW-1:0] in_slot;
   logic     [ SlotW-1:0] next_slot;
   logic                  in_depth10;
@@ -85,21 +88,51 @@ module sch_ev_xform
   logic     [   QpW-1:0] in_qp;
   sch_blk_t              in_pix;
   sch_ycc_t [BlockW-1:0] in_upper;
-  info_t                 info           [Slots];
+  info_t                 info             [Slots];
 
-  assign in_ready  = flow && (!in_valid || in_phase == PhaseW'(Comps));
-  assign in_take   = in_ready && nbr.valid;
-  assign nbr.ready = rst_n && in_ready;
+  logic                  skid_valid;
+  logic                  skid_depth10;
+  logic                  skid_above_valid;
+  logic     [   QpW-1:0] skid_qp;
+  sch_blk_t              skid_pix;
+  sch_ycc_t [BlockW-1:0] skid_upper;
+  info_t                 skid_info;
+
+  assign in_load   = flow && (!in_valid || in_phase == PhaseW'(Comps));
+  assign nbr.ready = rst_n && !skid_valid;
+  assign take      = nbr.valid && nbr.ready;
+  assign in_fill   = in_load && (skid_valid || take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (take && !in_load) begin
+      skid_valid <= 1'b1;
+    end else if (in_load) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !in_load) begin
+      skid_depth10     <= depth10;
+      skid_above_valid <= nbr.above_valid;
+      skid_qp          <= nbr.qp;
+      skid_pix         <= nbr.pix;
+      skid_upper       <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
+      skid_info        <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid  <= 1'b0;
       in_phase  <= '0;
       next_slot <= '0;
-    end else if (in_ready) begin
-      in_valid <= nbr.valid;
+    end else if (in_load) begin
+      in_valid <= in_fill;
       in_phase <= '0;
-      if (nbr.valid) begin
+      if (in_fill) begin
         next_slot <= next_slot + 1'b1;
       end
     end else if (flow) begin
@@ -108,14 +141,23 @@ module sch_ev_xform
   end
 
   always_ff @(posedge clk) begin
-    if (in_take) begin
-      in_slot         <= next_slot;
-      in_depth10      <= depth10;
-      in_above_valid  <= nbr.above_valid;
-      in_qp           <= nbr.qp;
-      in_pix          <= nbr.pix;
-      in_upper        <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
-      info[next_slot] <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
+    if (in_fill) begin
+      in_slot <= next_slot;
+      if (skid_valid) begin
+        in_depth10      <= skid_depth10;
+        in_above_valid  <= skid_above_valid;
+        in_qp           <= skid_qp;
+        in_pix          <= skid_pix;
+        in_upper        <= skid_upper;
+        info[next_slot] <= skid_info;
+      end else begin
+        in_depth10      <= depth10;
+        in_above_valid  <= nbr.above_valid;
+        in_qp           <= nbr.qp;
+        in_pix          <= nbr.pix;
+        in_upper        <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
+        info[next_slot] <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
+      end
     end
   end
 

@@ -10,6 +10,10 @@ module sch_ev_xform_chk
     input logic                  depth10,
     input logic                  nbr_valid,
     input logic                  nbr_ready,
+    input sch_tag_t              nbr_tag,
+    input logic                  skid_valid,
+    input sch_tag_t              skid_tag,
+    input logic                  in_fill,
     input logic                  cand_valid,
     input logic                  cand_ready,
     input sch_tag_t              cand_tag,
@@ -29,8 +33,9 @@ module sch_ev_xform_chk
       sch_blk_t
   );
 
-  // Blocks held at once: one in the input register and three in the stages
-  localparam int MaxInFlight = 4;
+  // Blocks held at once: one in the skid register, one in the input register
+  // and three in the stages
+  localparam int MaxInFlight = 5;
   localparam int FlightW = 4;
 
   // The code checks read the component fields and the header length only.
@@ -93,6 +98,40 @@ module sch_ev_xform_chk
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nbr_ready))
   else $error("%m: block ready unknown");
+
+  a_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !nbr_ready)
+  else $error("%m: block taken while the skid register is full");
+
+  a_skid_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
+      skid_valid && $stable(
+      skid_tag
+  ))
+  else $error("%m: skid register lost or changed its block");
+
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  else $error("%m: blocks entered the stages closer than four clocks");
+
+  // Blocks leave as candidates in the order they were taken, none lost
+  sch_tag_t taken_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_tags.delete();
+    end else begin
+      if (cand_valid && cand_ready && taken_tags.size() != 0) begin
+        if (cand_tag != taken_tags[0]) begin
+          $error("%m: candidate out of order or a block lost");
+        end
+        void'(taken_tags.pop_front());
+      end
+      if (nbr_valid && nbr_ready) begin
+        taken_tags.push_back(nbr_tag);
+      end
+    end
+  end
 
   // ===========================================================================
   // Blocks in flight

@@ -582,12 +582,15 @@ module sch_ev_xform_tb
     end
   endtask
 
+  int unsigned last_slot = 0;
+
   // Runs just after a rising edge on the values the edge sampled.
   task automatic sample ();
     if (!rst_n) begin
       dropped += expected.size();
       expected.delete();
       was_valid = 1'b0;
+      last_slot = 0;
       return;
     end
 
@@ -609,7 +612,11 @@ module sch_ev_xform_tb
         exp.distortion = model_held.distortion;
         model_blocks++;
       end
-      exp.taken_cycle = cycle;
+      // a block taken into the skid register starts four clocks after the
+      // block before
+      exp.taken_cycle = last_slot != 0 && last_slot + BlockClocks > cycle ?
+          last_slot + BlockClocks : cycle;
+      last_slot = exp.taken_cycle;
       if (exp.escape) escapes++;
       if (exp.below) below_escape++;
       if (exp.clamped) clamps++;
