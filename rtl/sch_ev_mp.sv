@@ -130,7 +130,19 @@ module sch_ev_mp
 
   logic                  out_free;
   logic                  out_load;
-  logic                  in_ready;
+  logic                  in_load;
+  logic                  in_fill;
+  logic                  take;
+
+  // The skid register takes the next block whenever it is empty, so that a
+  // block in progress or a waiting candidate does not hold the neighbourhood
+  // store's fork.
+  logic                  skid_valid;
+  sch_blk_t              skid_pix;
+  sch_tag_t              skid_tag;
+  logic     [   QpW-1:0] skid_qp;
+  logic                  skid_offered;
+  logic     [ RateW-1:0] skid_rate;
 
   assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
   assign rate_now = RateW'(rate_index(depth10, cfg.fmt.bpp));
@@ -138,15 +150,37 @@ module sch_ev_mp
   assign last_phase = phase == PhaseW'(Groups - 1);
   assign out_free = (!mid.valid || mid.ready) && (!two.valid || two.ready);
   assign out_load = in_valid && last_phase && out_free;
-  assign in_ready = !in_valid || out_load;
-  assign blk.ready = rst_n && in_ready;
+  assign in_load = !in_valid || out_load;
+  assign blk.ready = rst_n && !skid_valid;
+  assign take = blk.valid && blk.ready;
+  assign in_fill = in_load && (skid_valid || take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (take && !in_load) begin
+      skid_valid <= 1'b1;
+    end else if (in_load) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !in_load) begin
+      skid_pix     <= blk.pix;
+      skid_tag     <= blk.tag;
+      skid_qp      <= blk.qp;
+      skid_offered <= blk.two;
+      skid_rate    <= rate_now;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
       phase    <= '0;
-    end else if (in_ready) begin
-      in_valid <= blk.valid;
+    end else if (in_load) begin
+      in_valid <= in_fill;
       phase    <= '0;
     end else if (!last_phase) begin
       phase <= phase + 1'b1;
@@ -154,12 +188,20 @@ module sch_ev_mp
   end
 
   always_ff @(posedge clk) begin
-    if (in_ready && blk.valid) begin
-      in_pix     <= blk.pix;
-      in_tag     <= blk.tag;
-      in_qp      <= blk.qp;
-      in_offered <= blk.two;
-      in_rate    <= rate_now;
+    if (in_fill) begin
+      if (skid_valid) begin
+        in_pix     <= skid_pix;
+        in_tag     <= skid_tag;
+        in_qp      <= skid_qp;
+        in_offered <= skid_offered;
+        in_rate    <= skid_rate;
+      end else begin
+        in_pix     <= blk.pix;
+        in_tag     <= blk.tag;
+        in_qp      <= blk.qp;
+        in_offered <= blk.two;
+        in_rate    <= rate_now;
+      end
     end
   end
 

@@ -5,7 +5,12 @@
 bind sch_ev_mp sch_ev_mp_chk u_sch_ev_mp_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .blk_valid     (blk.valid),
     .blk_ready     (blk.ready),
+    .blk_tag       (blk.tag),
+    .skid_valid    (skid_valid),
+    .skid_tag      (skid_tag),
+    .in_fill       (in_fill),
     .out_load      (out_load),
     .out_rate      (out_rate),
     .out_pix       (out_pix),

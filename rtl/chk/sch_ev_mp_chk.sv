@@ -7,7 +7,12 @@ module sch_ev_mp_chk
 (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  blk_valid,
     input logic                  blk_ready,
+    input sch_tag_t              blk_tag,
+    input logic                  skid_valid,
+    input sch_tag_t              skid_tag,
+    input logic                  in_fill,
     input logic                  out_load,
     input logic      [      1:0] out_rate,
     input sch_blk_t              out_pix,
@@ -109,6 +114,48 @@ module sch_ev_mp_chk
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !blk_ready)
   else $error("%m: block ready high in reset");
+
+  // ===========================================================================
+  // Skid register
+  // ===========================================================================
+
+  a_skid_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !blk_ready)
+  else $error("%m: block taken while the skid register is full");
+
+  a_skid_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
+      skid_valid && $stable(
+      skid_tag
+  ))
+  else $error("%m: skid register lost or changed its block");
+
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  else $error("%m: blocks entered the input register closer than four clocks");
+
+  // Blocks leave as candidates in the order they were taken, none lost
+  sch_tag_t taken_tags[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_tags.delete();
+    end else begin
+      if (mid_valid && mid_ready) begin
+        if (taken_tags.size() == 0) begin
+          $error("%m: candidate without a taken block");
+        end else begin
+          if (mid_tag != taken_tags[0]) begin
+            $error("%m: candidate out of order or a block lost");
+          end
+          void'(taken_tags.pop_front());
+        end
+      end
+      if (blk_valid && blk_ready) begin
+        taken_tags.push_back(blk_tag);
+      end
+    end
+  end
 
   // ===========================================================================
   // Lockstep
