@@ -233,6 +233,34 @@ module sch_enc_nbr_chk
         "%m: slice %0d block %0d leaves before its row above is written", blk_tag.slice, blk_tag.n
     );
 
+  // Every fed-back block is written exactly once, in coding order of its
+  // slice column, and only the held block waits between clocks.
+  logic [1:0] unwritten;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unwritten <= '0;
+    end else begin
+      unwritten <= unwritten + 2'(fb_valid) - 2'(write_go);
+    end
+  end
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> unwritten != '0 || fb_valid)
+  else $error("%m: store written with no fed-back block waiting");
+
+  a_unwritten_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) unwritten <= 2'd1)
+  else $error("%m: more than one fed-back block waits for the store");
+
+  a_write_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_go && write_n != '0 && 32'(write_slice_col) < MaxSlicesPerRow &&
+      written_any[write_slice_col] &&
+      written_slice[write_slice_col] == write_slice |->
+      written_n[write_slice_col] + 1'b1 == write_n)
+  else $error("%m: slice %0d block %0d written out of order", write_slice, write_n);
+
   // The count of blocks in flight relies on each slice column coming back
   // in coding order.
   a_feedback_order :
