@@ -906,8 +906,30 @@ module sch_enc_nbr_tb
     end
   endtask
 
+  function automatic logic [1023:0] random_bits();
+    logic [1023:0] bits;
+    for (int word = 0; word < 32; word++) begin
+      bits[32*word+:32] = $urandom();
+    end
+    return bits;
+  endfunction
+
+  // The feedback fields mean nothing between pulses, so they change at random
+  // there and the store must not read them.
+  task automatic scramble_feedback();
+    logic [1023:0] bits;
+    bits        = random_bits();
+    fb.tag      = bits[$bits(sch_tag_t)-1:0];
+    bits        = random_bits();
+    fb.pix      = bits[$bits(sch_blk_t)-1:0];
+    bits        = random_bits();
+    fb.k        = bits[$bits(sch_kctx_t)-1:0];
+    fb.qp_ahead = bits[1023-:QpW];
+  endtask
+
   task automatic drive_feedback();
     fb.valid = 1'b0;
+    scramble_feedback();
     if (fb_due.size() != 0 && fb_due[0] <= cycle + 1) begin
       block_t block;
       void'(fb_due.pop_front());
