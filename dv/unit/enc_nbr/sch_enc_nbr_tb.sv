@@ -11,6 +11,7 @@ module sch_enc_nbr_tb
     parameter int BLOCKS        = 20000,
     parameter bit RESETS        = 1'b1,
     parameter int FULL_RATE     = 0,
+    parameter int JITTER        = 0,
     parameter bit MODEL         = 1'b0
 );
 
@@ -185,6 +186,12 @@ module sch_enc_nbr_tb
   int          rate_lateness = 0;
   int          first_lateness     [Consumers];
   int unsigned rate_drifts = 0;
+
+  // With JITTER, each consumer keeps the four-clock schedule set by its first
+  // take of the frame and is ready up to JITTER clocks into each slot.
+  int unsigned first_take         [Consumers];
+  int unsigned jitter_next        [Consumers];
+  int unsigned jitter_misses = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1040,7 +1047,11 @@ module sch_enc_nbr_tb
 
     // consumers
     for (int consumer = 0; consumer < Consumers; consumer++) begin
-      if (FULL_RATE) begin
+      if (FULL_RATE && JITTER != 0) begin
+        out_ready[consumer] = take_index[consumer] == 0 ||
+            cycle + 1 >= first_take[consumer] + EvaluatorPeriod * take_index[consumer] +
+            jitter_next[consumer];
+      end else if (FULL_RATE) begin
         out_ready[consumer] = cycle + 1 >= last_take[consumer] + EvaluatorPeriod;
       end else begin
         out_ready[consumer] = chance(ready_percent[consumer]);
@@ -1087,6 +1098,9 @@ module sch_enc_nbr_tb
     if (FULL_RATE && rate_drifts != 0) begin
       fail($sformatf("%0d blocks left later than the first block of their frame", rate_drifts));
     end
+    if (FULL_RATE && jitter_misses != 0) begin
+      fail($sformatf("%0d blocks taken after their consumer's slot", jitter_misses));
+    end
     $display("INFO sch_enc_nbr_tb: predictors %0d %0d %0d %0d %0d %0d %0d", pred_seen[1],
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
     $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
@@ -1109,8 +1123,9 @@ module sch_enc_nbr_tb
       seed = 1;
     end
     void'($urandom(seed));
-    $display("START sch_enc_nbr_tb: SCH_HAS_10BIT %0d SCH_HAS_BP %0d FULL_RATE %0d seed %0d",
-             SCH_HAS_10BIT, SCH_HAS_BP, FULL_RATE, seed);
+    $display(
+        "START sch_enc_nbr_tb: SCH_HAS_10BIT %0d SCH_HAS_BP %0d FULL_RATE %0d JITTER %0d seed %0d",
+        SCH_HAS_10BIT, SCH_HAS_BP, FULL_RATE, JITTER, seed);
 
     for (int index = 0; index < 8; index++) begin
       pred_seen[index] = 0;
@@ -1143,16 +1158,23 @@ module sch_enc_nbr_tb
               if (lateness > rate_lateness) begin
                 rate_lateness = lateness;
               end
-              if (lateness > FullRateLatency) begin
+              if (lateness > FullRateLatency + JITTER) begin
                 rate_misses++;
               end
               // The first block of a frame starts a segment, the slowest case, so
               // a later block taken later still has lost a clock for good.
               if (take_index[consumer] == 0) begin
                 first_lateness[consumer] = lateness;
+                first_take[consumer]     = cycle;
+              end else if (JITTER != 0) begin
+                if (cycle > first_take[consumer] + EvaluatorPeriod * take_index[consumer] + JITTER)
+                    begin
+                  jitter_misses++;
+                end
               end else if (lateness > first_lateness[consumer]) begin
                 rate_drifts++;
               end
+              jitter_next[consumer] = JITTER != 0 ? $urandom() % (JITTER + 1) : 0;
             end
             check_take(consumer);
             last_take[consumer] = cycle;
