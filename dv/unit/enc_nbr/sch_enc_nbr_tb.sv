@@ -913,10 +913,15 @@ module sch_enc_nbr_tb
     end
   endtask
 
+  // A generator of its own, so that the stimulus drawn by $urandom stays as
+  // it was in every simulator
+  logic [31:0] scramble_state = 32'd1;
+
   function automatic logic [1023:0] random_bits();
     logic [1023:0] bits;
     for (int word = 0; word < 32; word++) begin
-      bits[32*word+:32] = $urandom();
+      scramble_state = scramble_state * 32'd1664525 + 32'd1013904223;
+      bits[32*word+:32] = scramble_state;
     end
     return bits;
   endfunction
@@ -1123,6 +1128,7 @@ module sch_enc_nbr_tb
       seed = 1;
     end
     void'($urandom(seed));
+    scramble_state = seed;
     $display(
         "START sch_enc_nbr_tb: SCH_HAS_10BIT %0d SCH_HAS_BP %0d FULL_RATE %0d JITTER %0d seed %0d",
         SCH_HAS_10BIT, SCH_HAS_BP, FULL_RATE, JITTER, seed);
