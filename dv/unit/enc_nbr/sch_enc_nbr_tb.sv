@@ -11,6 +11,7 @@ module sch_enc_nbr_tb
     parameter int BLOCKS        = 20000,
     parameter bit RESETS        = 1'b1,
     parameter int FULL_RATE     = 0,
+    parameter int JITTER        = 0,
     parameter bit MODEL         = 1'b0
 );
 
@@ -185,6 +186,12 @@ module sch_enc_nbr_tb
   int          rate_lateness = 0;
   int          first_lateness     [Consumers];
   int unsigned rate_drifts = 0;
+
+  // With JITTER, each consumer keeps the four-clock schedule set by its first
+  // take of the frame and is ready up to JITTER clocks into each slot.
+  int unsigned first_take         [Consumers];
+  int unsigned jitter_next        [Consumers];
+  int unsigned jitter_misses = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -906,8 +913,35 @@ module sch_enc_nbr_tb
     end
   endtask
 
+  // A generator of its own, so that the stimulus drawn by $urandom stays as
+  // it was in every simulator
+  logic [31:0] scramble_state = 32'd1;
+
+  function automatic logic [1023:0] random_bits();
+    logic [1023:0] bits;
+    for (int word = 0; word < 32; word++) begin
+      scramble_state = scramble_state * 32'd1664525 + 32'd1013904223;
+      bits[32*word+:32] = scramble_state;
+    end
+    return bits;
+  endfunction
+
+  // The feedback fields mean nothing between pulses, so they change at random
+  // there and the store must not read them.
+  task automatic scramble_feedback();
+    logic [1023:0] bits;
+    bits        = random_bits();
+    fb.tag      = bits[$bits(sch_tag_t)-1:0];
+    bits        = random_bits();
+    fb.pix      = bits[$bits(sch_blk_t)-1:0];
+    bits        = random_bits();
+    fb.k        = bits[$bits(sch_kctx_t)-1:0];
+    fb.qp_ahead = bits[1023-:QpW];
+  endtask
+
   task automatic drive_feedback();
     fb.valid = 1'b0;
+    scramble_feedback();
     if (fb_due.size() != 0 && fb_due[0] <= cycle + 1) begin
       block_t block;
       void'(fb_due.pop_front());
@@ -1018,7 +1052,11 @@ module sch_enc_nbr_tb
 
     // consumers
     for (int consumer = 0; consumer < Consumers; consumer++) begin
-      if (FULL_RATE) begin
+      if (FULL_RATE && JITTER != 0) begin
+        out_ready[consumer] = take_index[consumer] == 0 ||
+            cycle + 1 >= first_take[consumer] + EvaluatorPeriod * take_index[consumer] +
+            jitter_next[consumer];
+      end else if (FULL_RATE) begin
         out_ready[consumer] = cycle + 1 >= last_take[consumer] + EvaluatorPeriod;
       end else begin
         out_ready[consumer] = chance(ready_percent[consumer]);
@@ -1065,6 +1103,9 @@ module sch_enc_nbr_tb
     if (FULL_RATE && rate_drifts != 0) begin
       fail($sformatf("%0d blocks left later than the first block of their frame", rate_drifts));
     end
+    if (FULL_RATE && jitter_misses != 0) begin
+      fail($sformatf("%0d blocks taken after their consumer's slot", jitter_misses));
+    end
     $display("INFO sch_enc_nbr_tb: predictors %0d %0d %0d %0d %0d %0d %0d", pred_seen[1],
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
     $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
@@ -1087,8 +1128,10 @@ module sch_enc_nbr_tb
       seed = 1;
     end
     void'($urandom(seed));
-    $display("START sch_enc_nbr_tb: SCH_HAS_10BIT %0d SCH_HAS_BP %0d FULL_RATE %0d seed %0d",
-             SCH_HAS_10BIT, SCH_HAS_BP, FULL_RATE, seed);
+    scramble_state = seed;
+    $display(
+        "START sch_enc_nbr_tb: SCH_HAS_10BIT %0d SCH_HAS_BP %0d FULL_RATE %0d JITTER %0d seed %0d",
+        SCH_HAS_10BIT, SCH_HAS_BP, FULL_RATE, JITTER, seed);
 
     for (int index = 0; index < 8; index++) begin
       pred_seen[index] = 0;
@@ -1121,16 +1164,23 @@ module sch_enc_nbr_tb
               if (lateness > rate_lateness) begin
                 rate_lateness = lateness;
               end
-              if (lateness > FullRateLatency) begin
+              if (lateness > FullRateLatency + JITTER) begin
                 rate_misses++;
               end
               // The first block of a frame starts a segment, the slowest case, so
               // a later block taken later still has lost a clock for good.
               if (take_index[consumer] == 0) begin
                 first_lateness[consumer] = lateness;
+                first_take[consumer]     = cycle;
+              end else if (JITTER != 0) begin
+                if (cycle > first_take[consumer] + EvaluatorPeriod * take_index[consumer] + JITTER)
+                    begin
+                  jitter_misses++;
+                end
               end else if (lateness > first_lateness[consumer]) begin
                 rate_drifts++;
               end
+              jitter_next[consumer] = JITTER != 0 ? $urandom() % (JITTER + 1) : 0;
             end
             check_take(consumer);
             last_take[consumer] = cycle;
