@@ -460,9 +460,9 @@ front of the read buffer. The front buffer feeds the running segment and the bac
 filled for the next one. A segment switch moves the back buffer to the front,
 so the step always reads its head of seven slots from a register.
 
-The front buffer reads first, except while it holds a full head (42 bytes)
-and the back buffer does not. The back buffer then reads first, because a
-segment of one block leaves only two clocks to fill it before the next switch.
+The back buffer reads first while it holds less than a full head (42 bytes),
+because a segment of one block switches to it four clocks after its load, and
+only two of its reads land in time. The front buffer reads first otherwise.
 With two slices per row the segment after next continues the one that ends,
 unless it starts a new slice. The old front buffer then moves to the back
 with its lines, and the load of the next context leaves the buffer as it is.

@@ -78,11 +78,12 @@ module sch_dec_parse_buffer
       ready[b] = 32'(committed) >= StepSlotsMax * SlotBytes;
     end
 
-    // A short segment may end before the back buffer holds a full head, so
-    // the back reads first while the front already has one.
+    // The back reads first until it holds a full head, because a segment of
+    // one block switches to it four clocks after its load. The front waits
+    // for at most three reads meanwhile.
     grant = '0;
     if (!(write_valid && write_force)) begin
-      if (want[Back] && !ready[Back] && ready[Front]) begin
+      if (want[Back] && !ready[Back]) begin
         grant[Back] = 1'b1;
       end else if (want[Front]) begin
         grant[Front] = 1'b1;
