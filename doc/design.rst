@@ -150,12 +150,18 @@ head, four at a segment start, once the blocks it depends on have been fed
 back: block n - 8 of its slice for the QP, and the blocks of the row above
 that its window and k reach. The nearest of these lies at least ``C - 2``
 blocks back in coding order, where ``C`` is the frame width in blocks, so
-only a frame under 80 pixels wide waits for them, whatever its slices. The midpoint evaluator keeps a block four clocks in its
-input register and sums the distortion of one group of four pixels a clock.
-The transform evaluator works on one component a clock and gives its
-candidate 12 clocks after it took the block, and the block-prediction
+only a frame under 80 pixels wide waits for them, whatever its slices.
+
+The midpoint, transform and block-prediction evaluators each take a block
+into a skid register whenever it is empty, so none of them holds the store's
+fork while its own candidate waits for the decision. A block moves from the
+skid into the input register four clocks after the block before, and the
+latencies below count from that move. The midpoint evaluator keeps a block
+four clocks in its input register and sums the distortion of one group of
+four pixels a clock. The transform evaluator works on one component a clock
+and gives its candidate 12 clocks after the move, and the block-prediction
 evaluator searches eight offsets a clock and gives its candidate 10 clocks
-after the take. The DPCM evaluator and the
+after the move. The DPCM evaluator and the
 decision launch a block every four clocks and take it through a fixed
 schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
