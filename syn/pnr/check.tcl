@@ -1,0 +1,172 @@
+# =============================================================================
+# check.tcl : routing and timing checks of a finished layout
+# =============================================================================
+
+set results $::env(CHECK_RESULTS)
+set out     $::env(CHECK_OUT)
+
+set summary [open $out/check.txt w]
+proc record {key value} {
+  puts $::summary "$key $value"
+  puts "check: $key $value"
+}
+
+# =============================================================================
+# Libraries and layout
+# =============================================================================
+
+define_corners slow fast
+foreach library $::env(SLOW_LIB_FILES) {
+  read_liberty -corner slow $library
+}
+foreach library $::env(FAST_LIB_FILES) {
+  read_liberty -corner fast $library
+}
+
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+set_propagated_clock [all_clocks]
+
+# The flow extracts once, so both corners take the same wires.
+read_spef -corner slow $results/6_final.spef
+read_spef -corner fast $results/6_final.spef
+
+set block [ord::get_db_block]
+
+# =============================================================================
+# Cells and area
+# =============================================================================
+
+set cells    0
+set fillers  0
+set macros   0
+set cell_area 0.0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller] || [string match -nocase *decap* [$master getName]]} {
+    incr fillers
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set cell_area [expr {$cell_area + [$master getWidth] * [$master getHeight]}]
+}
+set unit [$block getDbUnitsPerMicron]
+set die [$block getDieArea]
+set die_area [expr {double([$die dx]) * [$die dy] / $unit / $unit}]
+
+record cells $cells
+record macros $macros
+record fillers $fillers
+record cell_area_um2 [format %.0f [expr {$cell_area / $unit / $unit}]]
+record die_area_um2 [format %.0f $die_area]
+
+# =============================================================================
+# Routing
+# =============================================================================
+
+# Power nets are drawn by the grid, and nets with a single pin need no wire.
+set routed   0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+    if {$unrouted <= 20} {
+      puts "check: unrouted net [$net getName]"
+    }
+  } else {
+    incr routed
+  }
+}
+record nets_routed $routed
+record nets_unrouted $unrouted
+
+drt::check_drc -output_file $out/drc.rpt
+set report [open $out/drc.rpt]
+record drc_violations [regexp -all -line {^\s*violation type} [read $report]]
+close $report
+
+# =============================================================================
+# Timing
+# =============================================================================
+
+foreach corner {slow fast} {
+  record setup_slack_$corner [format %.3f [sta::worst_slack -corner [sta::find_corner $corner] -max]]
+  record hold_slack_$corner [format %.3f [sta::worst_slack -corner [sta::find_corner $corner] -min]]
+  report_checks -corner $corner -path_delay max -format full_clock_expanded > $out/setup_$corner.rpt
+  report_checks -corner $corner -path_delay min -format full_clock_expanded > $out/hold_$corner.rpt
+}
+
+# =============================================================================
+# Port constraints
+# =============================================================================
+
+# A port that reaches logic must have a path of each kind, which it has only
+# with both a minimum and a maximum delay. Inputs that drive nothing and
+# outputs tied to a constant have no path and are counted apart.
+proc is_constant_driver {iterm} {
+  foreach mterm [[[$iterm getInst] getMaster] getMTerms] {
+    if {[$mterm getSigType] eq "SIGNAL" && [$mterm getIoType] eq "INPUT"} {
+      return 0
+    }
+  }
+  return 1
+}
+
+set ports_timed    0
+set ports_open     0
+set ports_constant 0
+foreach bterm [$block getBTerms] {
+  set net [$bterm getNet]
+  if {[$net getSigType] in {POWER GROUND CLOCK} || [llength [$net getITerms]] == 0} {
+    continue
+  }
+  if {[$bterm getIoType] eq "OUTPUT"} {
+    set constant 1
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal] && ![is_constant_driver $iterm]} {
+        set constant 0
+      }
+    }
+    if {$constant} {
+      incr ports_constant
+      continue
+    }
+  }
+  set port [get_ports [$bterm getName]]
+  if {[$bterm getIoType] eq "INPUT"} {
+    set direction -from
+  } else {
+    set direction -to
+  }
+  set timed 1
+  foreach delay {max min} {
+    if {[llength [find_timing_paths $direction $port -path_delay $delay]] == 0} {
+      set timed 0
+    }
+  }
+  if {$timed} {
+    incr ports_timed
+  } else {
+    incr ports_open
+    if {$ports_open <= 20} {
+      puts "check: port without both delays [$bterm getName]"
+    }
+  }
+}
+record ports_timed $ports_timed
+record ports_open $ports_open
+record ports_constant $ports_constant
+
+record complete 1
+close $summary

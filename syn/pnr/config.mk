@@ -1,0 +1,51 @@
+# =============================================================================
+# config.mk : flow settings shared by every unit
+# =============================================================================
+
+# The caller sets PNR_UNIT, PNR_TOP, PNR_NETLIST, PNR_SDC and PNR_MACROS.
+
+export PLATFORM        = ihp-sg13g2
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# =============================================================================
+# Netlist and constraints
+# =============================================================================
+
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES       = $(PNR_NETLIST)
+export SDC_FILE            = $(PNR_SDC)
+
+# =============================================================================
+# Corners
+# =============================================================================
+
+export CORNERS = slow fast
+
+# =============================================================================
+# SRAM macros
+# =============================================================================
+
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+
+export ADDITIONAL_LEFS      = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS  = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+
+# =============================================================================
+# Timing repair and fill
+# =============================================================================
+
+export HOLD_SLACK_MARGIN  = 0.05
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT    = 100
+export USE_FILL           = 1

@@ -1,0 +1,73 @@
+# =============================================================================
+# pnr.mk : layout of the design unit by unit
+# =============================================================================
+
+PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
+
+PNR_UNITS  ?= sch_fm_agent sch_ev_mp sch_ent_enc sch_regs sch_dec_out
+PNR_ROOT   ?= $(BUILD)/pnr
+PNR_SDC    ?= syn/sch_top.sdc
+PNR_CONFIG := $(abspath $(PNR_SCRIPTS)config.mk)
+
+# =============================================================================
+# Libraries
+# =============================================================================
+
+PNR_KIT  ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref
+PNR_SRAM := $(PNR_KIT)/sg13g2_sram
+
+# The standard cells come first, because the first library sets the units.
+PNR_SLOW_LIBS := $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach macro,$(MACROS),$(PNR_SRAM)/lib/$(macro)_slow_1p08V_125C.lib)
+PNR_FAST_LIBS := $(PNR_KIT)/sg13g2_stdcell/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(foreach macro,$(MACROS),$(PNR_SRAM)/lib/$(macro)_fast_1p32V_m55C.lib)
+PNR_LEF := $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
+
+PNR_SOURCES = $(call list_files,$(DESIGN_LIST))
+
+# =============================================================================
+# Layout and checks
+# =============================================================================
+
+.PHONY: pnr
+
+# Every unit runs, and the target fails if any of them does.
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
+	$(PYTHON) $(PNR_SCRIPTS)verdict.py --table $(PNR_ROOT) $(PNR_UNITS) | tee $(PNR_ROOT)/summary.txt; \
+	exit $$status
+
+pnr-%:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@for file in $(PNR_SCRIPTS)$*_pnr.sv $(PNR_CONFIG) $(PNR_SDC) $(PNR_SLOW_LIBS) \
+	  $(PNR_FAST_LIBS) $(PNR_LEF) $(FLOW_HOME)/Makefile; do \
+	  test -f $$file || { echo "missing $$file"; exit 1; }; done
+	@rm -rf $(PNR_ROOT)/$*
+	@mkdir -p $(PNR_ROOT)/$*/synth $(PNR_ROOT)/$*/flow $(PNR_ROOT)/$*/check $(PNR_ROOT)/$*/equiv/in
+
+	@echo "pnr $*: synthesis, log in $(PNR_ROOT)/$*/synth/synth.log"
+	@$(call pnr_synth_cmd,$*_pnr,$(PNR_ROOT)/$*/synth,$(PNR_SDC),$(PNR_SLOW_LIBS),$(PNR_LEF),\
+	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: synthesis failed"; exit 1; }
+
+	@echo "pnr $*: layout, log in $(PNR_ROOT)/$*/flow/flow.log"
+	@$(call pnr_flow_cmd,$(abspath $(PNR_ROOT)/$*/flow),$(PNR_CONFIG),\
+	  PNR_UNIT=$* PNR_TOP=$*_pnr PNR_NETLIST=$(abspath $(PNR_ROOT)/$*/synth/$*_pnr.v) \
+	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_MACROS="$(MACROS)") || \
+	  { tail -n 20 $(PNR_ROOT)/$*/flow/flow.log; echo "pnr $*: layout failed"; exit 1; }
+
+	@echo "pnr $*: routing and timing checks, log in $(PNR_ROOT)/$*/check/check.log"
+	@CHECK_RESULTS=$(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base CHECK_OUT=$(PNR_ROOT)/$*/check \
+	  SLOW_LIB_FILES="$(PNR_SLOW_LIBS)" FAST_LIB_FILES="$(PNR_FAST_LIBS)" \
+	  $(call pnr_check_cmd,$(PNR_SCRIPTS)check.tcl,$(PNR_ROOT)/$*/check/check.log) || \
+	  { tail -n 20 $(PNR_ROOT)/$*/check/check.log; echo "pnr $*: checks failed to run"; exit 1; }
+
+	@echo "pnr $*: equivalence of the routed netlist, log in $(PNR_ROOT)/$*/equiv/run.log"
+	@$(call pnr_ref_cmd,$*_pnr,$(PNR_ROOT)/$*/equiv/in/ref.v,$(PNR_SLOW_LIBS),\
+	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: reference failed"; exit 1; }
+	@cp $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_ROOT)/$*/equiv/in/net.v
+	@cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/equiv/in/stages
+	@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv,$*_pnr,$(PNR_SLOW_LIBS))
+
+	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
