@@ -21,9 +21,9 @@ pnr_synth_cmd = $(SYNTH_TOOL) --top $(1) $(addprefix --lib ,$(4)) $(addprefix --
 # $(call pnr_flow_cmd,WORK_DIR,CONFIG,VARIABLES)
 # The stock flow runs on the router. It is a make of its own and must not
 # inherit the variables of this one.
-pnr_flow_cmd = cd $(1) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+pnr_flow_cmd = (cd $(1) && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) WORK_HOME=$(1) \
-  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_THREADS) $(3) > $(1)/flow.log 2>&1
+  OPENROAD_EXE=$$(command -v $(PNR_TOOL)) NUM_CORES=$(PNR_THREADS) $(3) > $(1)/flow.log 2>&1)
 
 # $(call pnr_check_cmd,SCRIPT,LOG)
 pnr_check_cmd = $(PNR_TOOL) -exit $(1) > $(2) 2>&1
@@ -44,7 +44,7 @@ pnr_ref_cmd = $(SYNTH_TOOL) ref --top $(1) $(addprefix --lib ,$(3)) \
 # FIFO read past its last entry), x may take any value, because synthesis
 # chose one. The result goes to DIR/result.txt, and only exit 0 counts as
 # proved.
-pnr_equiv_cmd = cd -P $(1) && \
+pnr_equiv_cmd = (cd -P $(1) && \
   { if grep -Eq '^(x|undriven|full_case|parallel_case) ' in/ref.v.findings; \
     then golden_x=dont_care; else golden_x=free; fi; \
   libs=""; for lib in $(3); do libs="$$libs$${libs:+, }'$$lib'"; done; \
@@ -65,4 +65,4 @@ pnr_equiv_cmd = cd -P $(1) && \
     "log_file: equiv.log" > job.yaml; \
   status=0; $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
   if [ $$status -eq 0 ]; then echo "proved golden_x=$$golden_x" > result.txt; \
-  else echo "failed exit=$$status" > result.txt; fi; }
+  else echo "failed exit=$$status" > result.txt; fi; })
