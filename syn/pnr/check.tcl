@@ -96,6 +96,16 @@ set report [open $out/drc.rpt]
 record drc_violations [regexp -all -line {^\s*violation type} [read $report]]
 close $report
 
+# A supply net whose shapes or cells are not all joined counts as one fault.
+set supply_faults 0
+foreach supply {VDD VSS} {
+  if {[catch {check_power_grid -net $supply -error_file $out/supply_$supply.rpt} joined] || !$joined} {
+    incr supply_faults
+    puts "check: supply $supply not joined"
+  }
+}
+record supply_faults $supply_faults
+
 # =============================================================================
 # Timing
 # =============================================================================

@@ -41,6 +41,9 @@ export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(ma
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 
+# The units bring thousands of ports out, so pins may take every track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # =============================================================================
 # Timing repair and fill
 # =============================================================================
@@ -49,3 +52,11 @@ export HOLD_SLACK_MARGIN  = 0.05
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT    = 100
 export USE_FILL           = 1
+
+# =============================================================================
+# Power grid
+# =============================================================================
+
+ifneq ($(strip $(PNR_MACROS)),)
+export PDN_TCL := $(dir $(lastword $(MAKEFILE_LIST)))pdn.tcl
+endif

@@ -9,6 +9,9 @@ PNR_ROOT   ?= $(BUILD)/pnr
 PNR_SDC    ?= syn/sch_top.sdc
 PNR_CONFIG := $(abspath $(PNR_SCRIPTS)config.mk)
 
+# SRAM macros of each unit
+PNR_MACROS_sch_dec_out := RM_IHPSG13_1P_1024x64_c2_bm_bist
+
 # =============================================================================
 # Libraries
 # =============================================================================
@@ -54,7 +57,7 @@ pnr-%:
 	@echo "pnr $*: layout, log in $(PNR_ROOT)/$*/flow/flow.log"
 	@$(call pnr_flow_cmd,$(abspath $(PNR_ROOT)/$*/flow),$(PNR_CONFIG),\
 	  PNR_UNIT=$* PNR_TOP=$*_pnr PNR_NETLIST=$(abspath $(PNR_ROOT)/$*/synth/$*_pnr.v) \
-	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_MACROS="$(MACROS)") || \
+	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_MACROS="$(PNR_MACROS_$*)") || \
 	  { tail -n 20 $(PNR_ROOT)/$*/flow/flow.log; echo "pnr $*: layout failed"; exit 1; }
 
 	@echo "pnr $*: routing and timing checks, log in $(PNR_ROOT)/$*/check/check.log"

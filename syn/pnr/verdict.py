@@ -9,7 +9,7 @@ from pathlib import Path
 
 KEYS = (
     "cells", "macros", "fillers", "cell_area_um2", "die_area_um2", "nets_routed", "nets_unrouted",
-    "drc_violations", "setup_slack_slow", "hold_slack_slow", "setup_slack_fast",
+    "drc_violations", "supply_faults", "setup_slack_slow", "hold_slack_slow", "setup_slack_fast",
     "hold_slack_fast", "ports_timed", "ports_open", "ports_constant", "complete",
 )
 SLACKS = ("setup_slack_slow", "hold_slack_slow", "setup_slack_fast", "hold_slack_fast")
@@ -59,6 +59,8 @@ def judge(root, unit):
             problems.append("no routed net")
         if values.get("drc_violations", 1) != 0:
             problems.append("router DRC violations")
+        if values.get("supply_faults", 1) != 0:
+            problems.append("supply nets not joined")
         if values.get("ports_open", 1) != 0:
             problems.append("ports without both delays")
         for key in SLACKS:
