@@ -27,10 +27,6 @@ read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
 set_propagated_clock [all_clocks]
 
-# The flow extracts once, so both corners take the same wires.
-read_spef -corner slow $results/6_final.spef
-read_spef -corner fast $results/6_final.spef
-
 set block [ord::get_db_block]
 
 # =============================================================================
@@ -104,11 +100,62 @@ foreach supply {VDD VSS} {
     puts "check: supply $supply not joined"
   }
 }
+# The grid reaches a macro only through vias onto its supply pins, so each
+# supply net of a macro must have a via inside the macro from the layer of
+# its pins. A macro without one counts as a fault.
+foreach instance [$block getInsts] {
+  if {![[$instance getMaster] isBlock]} {
+    continue
+  }
+  set outline [$instance getBBox]
+  foreach iterm [$instance getITerms] {
+    if {[[$iterm getMTerm] getSigType] ni {POWER GROUND}} {
+      continue
+    }
+    set net [$iterm getNet]
+    if {$net eq "NULL"} {
+      incr supply_faults
+      puts "check: [$instance getName] [[$iterm getMTerm] getName] not connected"
+      continue
+    }
+    set pin_layers {}
+    foreach mpin [[$iterm getMTerm] getMPins] {
+      foreach shape [$mpin getGeometry] {
+        lappend pin_layers [[$shape getTechLayer] getName]
+      }
+    }
+    set vias 0
+    foreach swire [$net getSWires] {
+      foreach box [$swire getWires] {
+        if {![$box isVia]} {
+          continue
+        }
+        set via [$box getTechVia]
+        if {$via eq "NULL"} {
+          set via [$box getBlockVia]
+        }
+        if {[[$via getBottomLayer] getName] in $pin_layers
+            && [$box xMin] >= [$outline xMin] && [$box xMax] <= [$outline xMax]
+            && [$box yMin] >= [$outline yMin] && [$box yMax] <= [$outline yMax]} {
+          incr vias
+        }
+      }
+    }
+    if {$vias == 0} {
+      incr supply_faults
+      puts "check: [$instance getName] [[$iterm getMTerm] getName] not reached by the grid"
+    }
+  }
+}
 record supply_faults $supply_faults
 
 # =============================================================================
 # Timing
 # =============================================================================
+
+# The flow extracts once, so both corners take the same wires.
+read_spef -corner slow $results/6_final.spef
+read_spef -corner fast $results/6_final.spef
 
 foreach corner {slow fast} {
   record setup_slack_$corner [format %.3f [sta::worst_slack -corner [sta::find_corner $corner] -max]]

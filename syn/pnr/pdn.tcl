@@ -24,7 +24,7 @@ foreach instance [[ord::get_db_block] getInsts] {
 # straps across each macro join them to the TopMetal1 stripes above.
 if {[llength $sram_masters] > 0} {
   define_pdn_grid -macro -name {sram} -voltage_domains {CORE} -cells $sram_masters \
-    -grid_over_boundary -halo {5 5}
+    -grid_over_boundary
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.8} -pitch {20.16} -offset {5.04}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
