@@ -74,8 +74,9 @@ def row(unit, values, equivalence, problems):
         return f"{unit:<14}  {'not complete':<60}  failed"
     slacks = "  ".join(f"{values[key]:6.3f}" for key in SLACKS)
     verdict = "passed" if not problems else "failed"
-    return (f"{unit:<14}  {int(values['cells']):>7,}  {values['die_area_um2'] / 1e6:5.3f}  "
-            f"{slacks}  {int(values['drc_violations']):>3}  {equivalence:<8}  {verdict}")
+    return (f"{unit:<14}  {int(values['cells']):>7,}  {values['cell_area_um2'] / 1e6:6.3f}  "
+            f"{values['die_area_um2'] / 1e6:6.3f}  {slacks}  {int(values['drc_violations']):>5}  "
+            f"{equivalence:<8}  {verdict}")
 
 
 def main():
@@ -87,8 +88,10 @@ def main():
 
     failed = False
     if args.table:
-        print(f"{'Unit':<14}  {'Cells':>7}  {'mm²':>5}  {'setup slow':>6}  {'hold slow':>6}  "
-              f"{'setup fast':>6}  {'hold fast':>6}  DRC  Proof     Verdict")
+        print(f"{'Unit':<14}  {'Cells':>7}  {'Area':>6}  {'Die':>6}  {'Setup':>6}  {'Hold':>6}  "
+              f"{'Setup':>6}  {'Hold':>6}  {'DRC':>5}  {'Proof':<8}  Verdict")
+        print(f"{'':<14}  {'':>7}  {'mm²':>6}  {'mm²':>6}  {'slow':>6}  {'slow':>6}  "
+              f"{'fast':>6}  {'fast':>6}  {'':>5}  {'':<8}")
     for unit in args.units:
         if not (args.root / unit).is_dir():
             print(f"{unit:<14}  not run")
