@@ -841,3 +841,43 @@ Total           1,000,216  124,814     18.64       27
 The parser's per-slice contexts are still held in flops and make up much of
 its registers. The block-prediction evaluator holds two copies of its
 40-column search window, and the decision two banks of every candidate.
+
+12.1 Layout of the Units
+------------------------
+
+The design is far past 40,000 cells, so ``make pnr`` lays it out unit by
+unit. Each unit is synthesized as its own top through a wrapper in
+``syn/pnr/`` that brings its interface ports out flat, then placed and routed
+with the stock OpenROAD flow from one configuration and ``syn/sch_top.sdc``.
+Every port therefore has a maximum delay of 30% of the period and a minimum
+delay of 0. The cells fill 40% of the core, and the SRAM macros get a grid of
+their own on Metal5 that joins their supply pins to the TopMetal1 stripes.
+The routed netlist of each unit is then proved equal to the unit's RTL.
+
+The results of ``make pnr`` are listed in the following table. Cells are
+the placed standard cells, with the clock tree and the buffers and hold cells
+of the layout, but without fill and decap cells. The area is that of the
+cells and macros, and slack is given in ns against the 12.5 ns clock.
+
+==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
+Unit            Cells    Area       Die        Setup  Hold   Setup  Hold   DRC  Equivalence
+                         (mm²)      (mm²)      slow   slow   fast   fast
+==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
+sch_fm_agent    11,998   0.176      0.428      2.034  0.295  5.910  0.093  0    proved
+sch_ev_mp       17,730   0.215      0.514      1.978  0.267  4.393  0.091  0    proved
+sch_ent_enc     15,618   0.213      0.506      2.839  0.213  4.237  0.069  0    proved
+sch_regs        20,754   0.310      0.770      1.269  0.322  3.586  0.108  0    proved
+sch_dec_out     12,066   1.240      3.072      0.160  0.219  3.027  0.107  0    proved
+==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
+
+The units met every check of ``make pnr``: every net routed, no DRC
+violation from the router, no negative slack at either corner, a minimum and
+a maximum delay on every timed port, supply grids whose shapes are all
+joined, and vias onto the supply pins of every macro. ``sch_dec_out`` holds
+four 1024x64 macros, and its slow-corner setup slack is the smallest. The
+proofs let every register that no reset sets power up as synthesis chose.
+For ``sch_fm_agent`` and ``sch_regs``, whose RTL leaves some values as x (a
+FIFO read past its last entry, a case with no matching arm), an x may also
+take any value. ``sch_ingest``, ``sch_enc_nbr``, ``sch_ev_xform``,
+``sch_ev_bp``, ``sch_ev_dpcm``, ``sch_decide``, ``sch_mux``,
+``sch_dec_parse`` and ``sch_dec_recon`` were not laid out.
