@@ -67,14 +67,10 @@ make lint test elab mutants
 mutants` applies each one-line fault of `dv/mutants/table.tsv` (deliberate
 test bugs, applied to copies of the tree only) and runs the test named for
 it. `make synth` synthesizes the whole design at the slow corner, and `make -f dv/model/model.mk model-quality` measures
-image quality with the reference model. `make pnr`, which runs outside CI, lays out the design unit by unit
-because it is far past 40,000 cells. It takes `sch_fm_agent`, `sch_ev_mp`,
-`sch_ent_enc`, `sch_regs` and `sch_dec_out`, each through a top of its own in
-`syn/pnr/` that brings its interface ports out flat, with the one flow
-configuration and `syn/sch_top.sdc`. Each unit must route every net without
-a DRC violation, meet setup and hold at the slow and fast corners, and have
-its routed netlist proved equal to its RTL. The other nine units are not laid
-out. The tools behind each step and their
+image quality with the reference model. `make pnr`, which runs outside CI, lays the design out unit by unit because it
+is far past 40,000 cells, and takes `sch_fm_agent`, `sch_ev_mp`, `sch_ent_enc`,
+`sch_regs` and `sch_dec_out`, each through a top of its own in `syn/pnr/` that
+brings its interface ports out flat and serves as the unit's layout top. The tools behind each step and their
 versions are listed in `tools/README.rst`.
 
 ## Measured results
