@@ -33,9 +33,9 @@ set block [ord::get_db_block]
 # Cells and area
 # =============================================================================
 
-set cells    0
-set fillers  0
-set macros   0
+set cells     0
+set fillers   0
+set macros    0
 set cell_area 0.0
 foreach instance [$block getInsts] {
   set master [$instance getMaster]
@@ -92,7 +92,7 @@ set report [open $out/drc.rpt]
 record drc_violations [regexp -all -line {^\s*violation type} [read $report]]
 close $report
 
-# A supply net whose shapes or cells are not all joined counts as one fault.
+# A supply net whose shapes are not all joined counts as one fault.
 set supply_faults 0
 foreach supply {VDD VSS} {
   if {[catch {check_power_grid -net $supply -error_file $out/supply_$supply.rpt} joined] || !$joined} {
@@ -100,6 +100,7 @@ foreach supply {VDD VSS} {
     puts "check: supply $supply not joined"
   }
 }
+
 # The grid reaches a macro only through vias onto its supply pins, so each
 # supply net of a macro must have a via inside the macro from the layer of
 # its pins. A macro without one counts as a fault.
@@ -189,13 +190,17 @@ foreach bterm [$block getBTerms] {
     continue
   }
   if {[$bterm getIoType] eq "OUTPUT"} {
+    set drivers  0
     set constant 1
     foreach iterm [$net getITerms] {
-      if {[$iterm isOutputSignal] && ![is_constant_driver $iterm]} {
-        set constant 0
+      if {[$iterm isOutputSignal]} {
+        incr drivers
+        if {![is_constant_driver $iterm]} {
+          set constant 0
+        }
       }
     }
-    if {$constant} {
+    if {$drivers > 0 && $constant} {
       incr ports_constant
       continue
     }
