@@ -36,6 +36,7 @@ PNR_SOURCES = $(call list_files,$(DESIGN_LIST))
 
 # Every unit runs, and the target fails if any of them does.
 pnr:
+	@mkdir -p $(PNR_ROOT)
 	@status=0; for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || status=1; done; \
 	$(PYTHON) $(PNR_SCRIPTS)verdict.py --table $(PNR_ROOT) $(PNR_UNITS) | tee $(PNR_ROOT)/summary.txt; \
