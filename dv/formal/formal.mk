@@ -1,0 +1,49 @@
+# =============================================================================
+# formal.mk : formal proofs of the small units
+# =============================================================================
+
+SBY ?= sby
+
+FORMAL_DIR   := dv/formal
+FORMAL_BUILD  = $(BUILD)/formal
+
+# Proofs as <sby file stem>.<task>
+FORMAL_PROOFS := \
+  sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8
+
+.PHONY: formal
+
+# Each proof runs in the folder of its sby file, whose file paths are
+# relative to it. Every proof must end in PASS. A failed or undecided proof, or one whose tool
+# did not run, leaves another status or none, and fails the target.
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  status=$$(cat $(FORMAL_BUILD)/$$proof/status 2>/dev/null | head -n 1 | cut -d' ' -f1); \
+	  printf '%-28s %s\n' "$$proof" "$${status:-NONE}"; \
+	  [ "$$status" = PASS ] || failed=1; \
+	done; \
+	[ $$failed = 0 ] && echo "PASS formal proofs" || { echo "FAIL formal proofs"; exit 1; }
+
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f $(word 1,$(subst ., ,$*)).sby \
+	  -d $(abspath $(FORMAL_BUILD))/$* $(word 2,$(subst ., ,$*)) >$(abspath $(FORMAL_BUILD))/$*.log 2>&1 || \
+	  { tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; }
+	@grep -q '^PASS' $(FORMAL_BUILD)/$*/status || { tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; }
+
+# =============================================================================
+# The same properties in the simulator
+# =============================================================================
+
+# The unit testbenches run again with the new checkers bound, because their
+# own file lists do not read the checker list.
+FORMAL_FIFO_TB_LIST := $(FORMAL_DIR)/sch_fifo_order_tb.f
+
+UNIT_TESTS += sva_fifo_d2 sva_fifo_d3 sva_fifo_d5 sva_fifo_d16_w40 sva_fifo_d5_random
+
+TEST_sva_fifo_d2        = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,41,DEPTH=2)
+TEST_sva_fifo_d3        = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,42,DEPTH=3)
+TEST_sva_fifo_d5        = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,43,DEPTH=5)
+TEST_sva_fifo_d16_w40   = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,44,DEPTH=16 WIDTH=40)
+TEST_sva_fifo_d5_random = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,45,DEPTH=5,sch_fifo)
