@@ -1,6 +1,8 @@
 rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_fifo_chk.sv
+rtl/chk/sch_fifo_track.sv
+rtl/chk/sch_fifo_order_chk.sv
 rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
@@ -39,3 +41,4 @@ rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
 rtl/chk/sch_mux_bind.sv
+rtl/chk/sch_fifo_order_bind.sv

@@ -1,0 +1,4 @@
+-f dv/unit/fifo/sch_fifo_tb.f
+rtl/chk/sch_fifo_track.sv
+rtl/chk/sch_fifo_order_chk.sv
+rtl/chk/sch_fifo_order_bind.sv
