@@ -9,7 +9,8 @@ FORMAL_BUILD  = $(BUILD)/formal
 
 # Proofs as <sby file stem>.<task>
 FORMAL_PROOFS := \
-  sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8
+  sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8 \
+  sch_fm_agent.rows sch_fm_agent.outstanding sch_fm_agent.pages sch_fm_agent.write_data
 
 .PHONY: formal
 
@@ -38,7 +39,8 @@ formal-%:
 
 # The unit testbenches run again with the new checkers bound, because their
 # own file lists do not read the checker list.
-FORMAL_FIFO_TB_LIST := $(FORMAL_DIR)/sch_fifo_order_tb.f
+FORMAL_FIFO_TB_LIST  := $(FORMAL_DIR)/sch_fifo_order_tb.f
+FORMAL_AGENT_TB_LIST := $(FORMAL_DIR)/sch_fm_agent_order_tb.f
 
 UNIT_TESTS += sva_fifo_d2 sva_fifo_d3 sva_fifo_d5 sva_fifo_d16_w40 sva_fifo_d5_random
 
@@ -47,3 +49,11 @@ TEST_sva_fifo_d3        = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,42,D
 TEST_sva_fifo_d5        = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,43,DEPTH=5)
 TEST_sva_fifo_d16_w40   = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,44,DEPTH=16 WIDTH=40)
 TEST_sva_fifo_d5_random = $(call sim_cmd,$(FORMAL_FIFO_TB_LIST),sch_fifo_tb,45,DEPTH=5,sch_fifo)
+
+UNIT_TESTS += sva_fm_agent_directed sva_fm_agent_random_1 sva_fm_agent_random_2 \
+  sva_fm_agent_random_start
+
+TEST_sva_fm_agent_directed     = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_agent_tb,51,MODE=1)
+TEST_sva_fm_agent_random_1     = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_agent_tb,52,MODE=0)
+TEST_sva_fm_agent_random_2     = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_agent_tb,53,MODE=0)
+TEST_sva_fm_agent_random_start = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_agent_tb,54,MODE=0,sch_fm_agent)

@@ -1,0 +1,42 @@
+# =============================================================================
+# sch_fm_agent.sby : memory agent interlock and AXI proofs
+# =============================================================================
+
+# Each task proves one group of properties of the harness by k-induction.
+
+[tasks]
+rows
+outstanding
+pages
+write_data
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+rows: read_slang -G GROUP=1 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+outstanding: read_slang -G GROUP=2 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+pages: read_slang -G GROUP=3 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+write_data: read_slang -G GROUP=4 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+prep -top sch_fm_agent_formal
+
+[files]
+../../rtl/sch_pkg.sv
+../../rtl/sch_wr_if.sv
+../../rtl/sch_rd_if.sv
+../../rtl/sch_axi_if.sv
+../../rtl/sch_cfg_if.sv
+../../rtl/sch_ctl_if.sv
+../../rtl/sch_fifo.sv
+../../rtl/sch_fm_agent_rows.sv
+../../rtl/sch_fm_agent_burst.sv
+../../rtl/sch_fm_agent_wr.sv
+../../rtl/sch_fm_agent_rd.sv
+../../rtl/sch_fm_agent.sv
+../../rtl/chk/sch_fifo_track.sv
+sch_fm_agent_formal.sv
+sch_fm_agent_formal.f

@@ -1,0 +1,395 @@
+// =============================================================================
+// sch_fm_agent_formal.sv : memory agent interlock and AXI proof harness
+// =============================================================================
+
+module sch_fm_agent_formal
+  import sch_pkg::*;
+#(
+    parameter int GROUP = 0
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    // write commands and data
+    input logic                        wr_cmd_valid,
+    input sch_wr_cmd_e                 wr_cmd_type,
+    input logic        [SliceIdxW-1:0] wr_cmd_slice,
+    input logic        [SliceRowW-1:0] wr_cmd_row,
+    input logic        [ BeatOffW-1:0] wr_cmd_beat,
+    input logic        [BurstLenW-1:0] wr_cmd_len,
+    input logic                        wr_w_valid,
+    input logic        [ MemDataW-1:0] wr_w_data,
+    input logic        [ MemStrbW-1:0] wr_w_strb,
+    input logic                        wr_w_last,
+    // read commands and data
+    input logic                        rd_cmd_valid,
+    input sch_rd_cmd_e                 rd_cmd_type,
+    input logic        [SliceIdxW-1:0] rd_cmd_slice,
+    input logic        [SliceRowW-1:0] rd_cmd_row,
+    input logic        [ BeatOffW-1:0] rd_cmd_beat,
+    input logic        [BurstLenW-1:0] rd_cmd_len,
+    input logic        [   RdTagW-1:0] rd_cmd_tag,
+    input logic                        rd_r_ready,
+    // memory
+    input logic                        awready,
+    input logic                        wready,
+    input logic                        bvalid,
+    input logic        [          1:0] bresp,
+    input logic                        arready,
+    input logic                        rvalid,
+    input logic        [ MemDataW-1:0] rdata,
+    input logic        [          1:0] rresp,
+    input logic                        rlast,
+    // configuration
+    input sch_fmt_t                    enc_fmt,
+    input sch_fmt_t                    dec_fmt,
+    // tracked entries
+    input logic                        pick_aw,
+    input logic                        pick_rd
+);
+
+  localparam int OUTSTANDING = 8;
+  localparam int OPEN_ROWS = 4;
+  localparam int TRACK_DEPTH = 31;
+  localparam int LevelWidth = $clog2(TRACK_DEPTH + 1);
+
+  // ===========================================================================
+  // Agent
+  // ===========================================================================
+
+  sch_wr_if wr (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_rd_if rd (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_axi_if axi (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  sch_cfg_if enc_cfg ();
+  sch_cfg_if dec_cfg ();
+  sch_ctl_if ctl ();
+
+  assign wr.cmd_valid   = wr_cmd_valid;
+  assign wr.cmd_type    = wr_cmd_type;
+  assign wr.cmd_slice   = wr_cmd_slice;
+  assign wr.cmd_row     = wr_cmd_row;
+  assign wr.cmd_beat    = wr_cmd_beat;
+  assign wr.cmd_len     = wr_cmd_len;
+  assign wr.w_valid     = wr_w_valid;
+  assign wr.w_data      = wr_w_data;
+  assign wr.w_strb      = wr_w_strb;
+  assign wr.w_last      = wr_w_last;
+
+  assign rd.cmd_valid   = rd_cmd_valid;
+  assign rd.cmd_type    = rd_cmd_type;
+  assign rd.cmd_slice   = rd_cmd_slice;
+  assign rd.cmd_row     = rd_cmd_row;
+  assign rd.cmd_beat    = rd_cmd_beat;
+  assign rd.cmd_len     = rd_cmd_len;
+  assign rd.cmd_tag     = rd_cmd_tag;
+  assign rd.r_ready     = rd_r_ready;
+
+  assign axi.awready    = awready;
+  assign axi.wready     = wready;
+  assign axi.bid        = '0;
+  assign axi.bresp      = bresp;
+  assign axi.bvalid     = bvalid;
+  assign axi.arready    = arready;
+  assign axi.rid        = 4'd1;
+  assign axi.rdata      = rdata;
+  assign axi.rresp      = rresp;
+  assign axi.rlast      = rlast;
+  assign axi.rvalid     = rvalid;
+
+  assign enc_cfg.fmt    = enc_fmt;
+  assign enc_cfg.win    = '0;
+  assign enc_cfg.qpt    = '0;
+  assign enc_cfg.lambda = '0;
+  assign dec_cfg.fmt    = dec_fmt;
+  assign dec_cfg.win    = '0;
+  assign dec_cfg.qpt    = '0;
+  assign dec_cfg.lambda = '0;
+
+  sch_fm_agent u_agent (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr     (wr),
+      .rd     (rd),
+      .axi    (axi),
+      .enc_cfg(enc_cfg),
+      .dec_cfg(dec_cfg),
+      .ctl    (ctl)
+  );
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  logic started = 1'b0;
+  logic live;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+
+  assign live = started && rst_n;
+
+  // ===========================================================================
+  // Shadow counts
+  // ===========================================================================
+
+  logic       aw_fire;
+  logic       w_fire;
+  logic       b_fire;
+  logic       ar_fire;
+  logic       r_fire;
+  logic [7:0] writes_open;
+  logic [7:0] writes_answerable;
+  logic [7:0] reads_open;
+  logic [7:0] beat_index;
+
+  assign aw_fire = axi.awvalid && axi.awready;
+  assign w_fire  = axi.wvalid && axi.wready;
+  assign b_fire  = axi.bvalid && axi.bready;
+  assign ar_fire = axi.arvalid && axi.arready;
+  assign r_fire  = axi.rvalid && axi.rready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open       <= '0;
+      writes_answerable <= '0;
+      reads_open        <= '0;
+      beat_index        <= '0;
+    end else begin
+      writes_open <= writes_open + 8'(aw_fire) - 8'(b_fire);
+      writes_answerable <= writes_answerable + 8'(w_fire && axi.wlast) - 8'(b_fire);
+      reads_open <= reads_open + 8'(ar_fire) - 8'(r_fire && axi.rlast);
+      if (w_fire) begin
+        beat_index <= axi.wlast ? '0 : beat_index + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Memory answers only what was asked
+  // ===========================================================================
+
+  always_comb begin
+    if (live) begin
+      assume (!bvalid || writes_answerable != '0);
+      assume (!rvalid || reads_open != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Tracked write burst and read command
+  // ===========================================================================
+
+  logic                  aw_tracking;
+  logic [LevelWidth-1:0] aw_ahead;
+  logic [           7:0] aw_len;
+  logic [LevelWidth-1:0] aw_level;
+  logic                  rd_tracking;
+  logic [LevelWidth-1:0] rd_ahead;
+  logic [    RdTagW-1:0] rd_tag;
+  logic [LevelWidth-1:0] rd_level;
+
+  sch_fifo_track #(
+      .WIDTH(8),
+      .DEPTH(TRACK_DEPTH)
+  ) u_aw_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (aw_fire),
+      .pop     (w_fire && axi.wlast),
+      .in_data (axi.awlen),
+      .pick    (pick_aw),
+      .tracking(aw_tracking),
+      .ahead   (aw_ahead),
+      .data    (aw_len),
+      .level   (aw_level)
+  );
+
+  sch_fifo_track #(
+      .WIDTH(RdTagW),
+      .DEPTH(TRACK_DEPTH)
+  ) u_rd_track (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .push    (rd.cmd_valid && rd.cmd_ready && rd.cmd_type == RdData),
+      .pop     (rd.r_valid && rd.r_ready && rd.r_last),
+      .in_data (rd.cmd_tag),
+      .pick    (pick_rd),
+      .tracking(rd_tracking),
+      .ahead   (rd_ahead),
+      .data    (rd_tag),
+      .level   (rd_level)
+  );
+
+  // ===========================================================================
+  // Write burst FIFO view
+  // ===========================================================================
+
+  localparam int BurstBody = OUTSTANDING - 1;
+
+  logic                  w_in_register;
+  logic [LevelWidth-1:0] w_entry;
+  logic [           3:0] w_body_index;
+  logic [           3:0] w_entry_len;
+  logic                  w_fifo_consistent;
+  logic                  w_beat_consistent;
+  logic                  w_tracked_consistent;
+
+  assign w_in_register = axi.wvalid && axi.wlast;
+  assign w_entry = aw_ahead - LevelWidth'(w_in_register);
+  assign w_body_index = 4'(u_agent.u_wr.u_burst_fifo.read_pointer) + 4'(w_entry) - 4'd1;
+
+  always_comb begin
+    if (w_entry == '0) begin
+      w_entry_len = u_agent.u_wr.burst_len;
+    end else if (w_body_index >= 4'(BurstBody)) begin
+      w_entry_len = u_agent.u_wr.u_burst_fifo.body[w_body_index-4'(BurstBody)][3:0];
+    end else begin
+      w_entry_len = u_agent.u_wr.u_burst_fifo.body[w_body_index][3:0];
+    end
+  end
+
+  assign w_fifo_consistent = u_agent.u_wr.u_burst_fifo.count <= 4'(OUTSTANDING)
+      && u_agent.u_wr.u_burst_fifo.out_valid == (u_agent.u_wr.u_burst_fifo.count != '0)
+      && 4'(u_agent.u_wr.u_burst_fifo.body_count) == 4'(u_agent.u_wr.u_burst_fifo.count)
+      - 4'(u_agent.u_wr.u_burst_fifo.out_valid)
+      && 4'(u_agent.u_wr.u_burst_fifo.write_pointer) == (4'(u_agent.u_wr.u_burst_fifo.read_pointer)
+      + 4'(u_agent.u_wr.u_burst_fifo.body_count) >= 4'(BurstBody) ?
+      4'(u_agent.u_wr.u_burst_fifo.read_pointer) + 4'(u_agent.u_wr.u_burst_fifo.body_count)
+      - 4'(BurstBody) : 4'(u_agent.u_wr.u_burst_fifo.read_pointer)
+      + 4'(u_agent.u_wr.u_burst_fifo.body_count))
+      && 32'(u_agent.u_wr.u_burst_fifo.read_pointer) < BurstBody;
+
+  assign w_beat_consistent = beat_index <= 8'd15
+      && (axi.wvalid || u_agent.u_wr.beat_count == beat_index[3:0])
+      && (!axi.wvalid || axi.wlast || u_agent.u_wr.beat_count == beat_index[3:0] + 4'd1)
+      && (!w_in_register || u_agent.u_wr.beat_count == '0)
+      && (!axi.wvalid || axi.wlast || u_agent.u_wr.burst_valid
+      && beat_index[3:0] < u_agent.u_wr.burst_len)
+      && (!u_agent.u_wr.burst_valid || u_agent.u_wr.beat_count <= u_agent.u_wr.burst_len)
+      && (u_agent.u_wr.burst_valid || u_agent.u_wr.beat_count == '0)
+      && (u_agent.u_wr.burst_valid || w_in_register || beat_index == '0);
+
+  assign w_tracked_consistent = !aw_tracking || aw_ahead < aw_level && aw_len <= 8'd15
+      && (aw_ahead != '0 || !w_in_register || beat_index == aw_len)
+      && (aw_ahead == '0 && w_in_register || w_entry_len == aw_len[3:0]);
+
+  // ===========================================================================
+  // Row ownership
+  // ===========================================================================
+
+  logic shared_row;
+
+  always_comb begin
+    shared_row = 1'b0;
+    for (int enc = 0; enc < OPEN_ROWS; enc++) begin
+      for (int dec = 0; dec < OPEN_ROWS; dec++) begin
+        if (u_agent.u_enc_rows.valid[enc] && u_agent.u_dec_rows.valid[dec]
+            && u_agent.u_enc_rows.row[enc] == u_agent.u_dec_rows.row[dec]) begin
+          shared_row = 1'b1;
+        end
+      end
+    end
+  end
+
+  if (GROUP == 0 || GROUP == 1) begin : g_rows
+    a_rows_disjoint :
+    assert property (@(posedge clk) !live || !shared_row);
+  end
+
+  // ===========================================================================
+  // Outstanding bursts
+  // ===========================================================================
+
+  if (GROUP == 0 || GROUP == 2 || GROUP == 4) begin : g_outstanding
+    a_writes_open :
+    assert property (@(posedge clk) !live || writes_open <= 8'(OUTSTANDING));
+
+    a_reads_open :
+    assert property (@(posedge clk) !live || reads_open <= 8'(OUTSTANDING));
+
+    // Helper invariants for induction: each credit is a burst in the address
+    // register or one the memory has accepted and not answered.
+    a_write_credits :
+    assert property (@(posedge clk) !live || 8'(u_agent.u_wr.u_burst.pending) == writes_open
+        + 8'(axi.awvalid) && 32'(u_agent.u_wr.u_burst.pending) <= OUTSTANDING);
+
+    a_read_credits :
+    assert property (@(posedge clk) !live || 8'(u_agent.u_rd.u_burst.pending) == reads_open
+        + 8'(axi.arvalid) && 32'(u_agent.u_rd.u_burst.pending) <= OUTSTANDING);
+
+    a_answerable :
+    assert property (@(posedge clk) !live || writes_open == writes_answerable + 8'(aw_level)
+        && writes_answerable <= writes_open);
+
+    a_write_bursts :
+    assert property (@(posedge clk) !live || 32'(aw_level) == 32'(u_agent.u_wr.u_burst_fifo.count)
+        + 32'(axi.wvalid && axi.wlast));
+  end
+
+  // ===========================================================================
+  // Burst form and 4 KB pages
+  // ===========================================================================
+
+  if (GROUP == 0 || GROUP == 3 || GROUP == 4) begin : g_pages
+    a_aw_page :
+    assert property (@(posedge clk) !live || !axi.awvalid || axi.awlen <= 8'd15
+        && axi.awaddr[3:0] == '0 && 9'(axi.awaddr[11:4]) + 9'(axi.awlen) < 9'd256);
+
+    a_ar_page :
+    assert property (@(posedge clk) !live || !axi.arvalid || axi.arlen <= 8'd15
+        && axi.araddr[3:0] == '0 && 9'(axi.araddr[11:4]) + 9'(axi.arlen) < 9'd256);
+  end
+
+  // ===========================================================================
+  // Write data against its address
+  // ===========================================================================
+
+  if (GROUP == 0 || GROUP == 4) begin : g_write_data
+    a_w_after_aw :
+    assert property (@(posedge clk) !live || !axi.wvalid || aw_level != '0);
+
+    // Helper invariants for induction, which tie the tracked burst to its
+    // place in the agent's burst FIFO and the shadow beat to the agent's own.
+    a_write_fifo :
+    assert property (@(posedge clk) !live || w_fifo_consistent);
+
+    a_write_beat :
+    assert property (@(posedge clk) !live || w_beat_consistent);
+
+    a_write_tracked :
+    assert property (@(posedge clk) !live || w_tracked_consistent);
+
+    a_wlast_place :
+    assert property (@(posedge clk) !live || !axi.wvalid || !aw_tracking || aw_ahead != '0
+        || beat_index <= aw_len && axi.wlast == (beat_index == aw_len));
+  end
+
+  // ===========================================================================
+  // Read data against its command
+  // ===========================================================================
+
+  if (GROUP == 0 || GROUP == 5) begin : g_read_data
+    a_r_after_cmd :
+    assert property (@(posedge clk) !live || !rd.r_valid || rd_level != '0);
+
+    a_r_tag :
+    assert property (@(posedge clk) !live || !rd.r_valid || !rd_tracking || rd_ahead != '0
+        || rd.r_tag == rd_tag);
+  end
+
+endmodule
