@@ -18,6 +18,7 @@ rtl/chk/sch_enc_nbr_chk.sv
 rtl/chk/sch_ev_xform_chk.sv
 rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
+rtl/chk/sch_fm_agent_order_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
 rtl/chk/sch_ingest_frame_chk.sv
@@ -42,3 +43,4 @@ rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
 rtl/chk/sch_mux_bind.sv
 rtl/chk/sch_fifo_order_bind.sv
+rtl/chk/sch_fm_agent_order_bind.sv
