@@ -10,13 +10,13 @@ FORMAL_BUILD  = $(BUILD)/formal
 # Proofs as <sby file stem>.<task>
 FORMAL_PROOFS := \
   sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8 \
-  sch_fm_agent.rows sch_fm_agent.outstanding sch_fm_agent.pages sch_fm_agent.write_data
+  sch_fm_agent.rows sch_fm_agent.outstanding sch_fm_agent.pages sch_fm_agent.write_data \
+  sch_fm_agent.read_data
 
 .PHONY: formal
 
-# Each proof runs in the folder of its sby file, whose file paths are
-# relative to it. Every proof must end in PASS. A failed or undecided proof, or one whose tool
-# did not run, leaves another status or none, and fails the target.
+# Every proof must end in PASS. A failed or undecided proof, or one whose
+# tool did not run, leaves another status or none, and fails the target.
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
@@ -26,12 +26,15 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 	done; \
 	[ $$failed = 0 ] && echo "PASS formal proofs" || { echo "FAIL formal proofs"; exit 1; }
 
+# A proof runs in the folder of its sby file, whose file paths are relative
+# to it. TMPDIR is kept short because abc can hang under a long one.
 formal-%:
 	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$* $(FORMAL_BUILD)/$*.log
 	cd $(FORMAL_DIR) && TMPDIR=/tmp $(SBY) -f $(word 1,$(subst ., ,$*)).sby \
 	  -d $(abspath $(FORMAL_BUILD))/$* $(word 2,$(subst ., ,$*)) >$(abspath $(FORMAL_BUILD))/$*.log 2>&1 || \
-	  { tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; }
-	@grep -q '^PASS' $(FORMAL_BUILD)/$*/status || { tail -n 20 $(FORMAL_BUILD)/$*.log; exit 1; }
+	  { tail -n 20 $(abspath $(FORMAL_BUILD))/$*.log; exit 1; }
+	@grep -q '^PASS' $(FORMAL_BUILD)/$*/status || { tail -n 20 $(abspath $(FORMAL_BUILD))/$*.log; exit 1; }
 
 # =============================================================================
 # The same properties in the simulator

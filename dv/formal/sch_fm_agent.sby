@@ -9,6 +9,7 @@ rows
 outstanding
 pages
 write_data
+read_data
 
 [options]
 mode prove
@@ -22,6 +23,7 @@ rows: read_slang -G GROUP=1 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 outstanding: read_slang -G GROUP=2 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 pages: read_slang -G GROUP=3 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 write_data: read_slang -G GROUP=4 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+read_data: read_slang -G GROUP=5 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 prep -top sch_fm_agent_formal
 
 [files]

@@ -289,6 +289,143 @@ module sch_fm_agent_formal
       && (aw_ahead == '0 && w_in_register || w_entry_len == aw_len[3:0]);
 
   // ===========================================================================
+  // Read path view
+  // ===========================================================================
+
+  // The FIFO's level, pointers and valid flag agree.
+  function automatic logic fifo_ok(input int depth, input int count, input logic out_valid,
+                                   input int body_count, input int read_pointer,
+                                   input int write_pointer);
+    int body_depth;
+    int next_write;
+    body_depth = depth - 1;
+    next_write = read_pointer + body_count;
+    if (next_write >= body_depth) begin
+      next_write = next_write - body_depth;
+    end
+    return count <= depth && out_valid == (count != 0) && body_count == count - int'(out_valid)
+        && read_pointer < body_depth && write_pointer == next_write;
+  endfunction
+
+  localparam int BeatW = MemDataW + RdTagW + 1;
+  localparam int CmdW = 1 + SliceIdxW + SliceRowW + BeatOffW + BurstLenW + RdTagW;
+
+  logic             r_fifos_ok;
+  logic             r_tags_ok;
+  logic [      7:0] r_ends;
+  logic [BeatW-1:0] r_beat_entry;
+  logic [     11:0] r_burst_entry;
+  logic [ CmdW-1:0] r_cmd_entry;
+  int               r_index;
+
+  assign r_fifos_ok = fifo_ok(
+      2,
+      int'(u_agent.u_rd.u_beat_fifo.count),
+      u_agent.u_rd.u_beat_fifo.out_valid,
+      int'(u_agent.u_rd.u_beat_fifo.body_count),
+      int'(u_agent.u_rd.u_beat_fifo.read_pointer),
+      int'(u_agent.u_rd.u_beat_fifo.write_pointer)
+  ) && fifo_ok(
+      OUTSTANDING,
+      int'(u_agent.u_rd.u_burst_fifo.count),
+      u_agent.u_rd.u_burst_fifo.out_valid,
+      int'(u_agent.u_rd.u_burst_fifo.body_count),
+      int'(u_agent.u_rd.u_burst_fifo.read_pointer),
+      int'(u_agent.u_rd.u_burst_fifo.write_pointer)
+  ) && fifo_ok(
+      2,
+      int'(u_agent.u_rd.u_cmd_fifo.count),
+      u_agent.u_rd.u_cmd_fifo.out_valid,
+      int'(u_agent.u_rd.u_cmd_fifo.body_count),
+      int'(u_agent.u_rd.u_cmd_fifo.read_pointer),
+      int'(u_agent.u_rd.u_cmd_fifo.write_pointer)
+  ) && 32'(u_agent.u_rd.u_burst_fifo.count) == 32'(reads_open);
+
+  // Every place a read command can be, oldest first: beats for the parser,
+  // bursts the memory has accepted, the address register, the split and
+  // product stages, and the command queue.
+  localparam int Places = 2 + OUTSTANDING + 3 + 2;
+
+  logic [Places-1:0] r_present;
+  logic [Places-1:0] r_end;
+  logic [RdTagW-1:0] r_tag      [Places];
+  logic              r_open;
+  logic [RdTagW-1:0] r_open_tag;
+
+  always_comb begin
+    for (int entry = 0; entry < 2; entry++) begin
+      r_beat_entry = entry == 0 ? u_agent.u_rd.u_beat_fifo.out_data
+          : u_agent.u_rd.u_beat_fifo.body[0];
+      r_present[entry] = entry < int'(u_agent.u_rd.u_beat_fifo.count);
+      r_end[entry] = r_beat_entry[BeatW-1];
+      r_tag[entry] = r_beat_entry[MemDataW+:RdTagW];
+    end
+
+    for (int entry = 0; entry < OUTSTANDING; entry++) begin
+      r_index = int'(u_agent.u_rd.u_burst_fifo.read_pointer) + entry - 1;
+      if (r_index >= OUTSTANDING - 1) begin
+        r_index = r_index - (OUTSTANDING - 1);
+      end
+      r_burst_entry = 12'(entry == 0 ? u_agent.u_rd.u_burst_fifo.out_data
+          : u_agent.u_rd.u_burst_fifo.body[r_index[2:0]]);
+      r_present[2+entry] = entry < int'(u_agent.u_rd.u_burst_fifo.count);
+      r_end[2+entry] = r_burst_entry[RdTagW];
+      r_tag[2+entry] = r_burst_entry[RdTagW-1:0];
+    end
+
+    r_present[2+OUTSTANDING] = axi.arvalid;
+    r_end[2+OUTSTANDING] = u_agent.u_rd.ar_cmd_last;
+    r_tag[2+OUTSTANDING] = u_agent.u_rd.ar_tag;
+
+    r_present[3+OUTSTANDING] = u_agent.u_rd.u_burst.item_valid && !u_agent.u_rd.u_burst.item_marker;
+    r_end[3+OUTSTANDING] = 1'b1;
+    r_tag[3+OUTSTANDING] = u_agent.u_rd.u_burst.item_side;
+
+    r_present[4+OUTSTANDING] = u_agent.u_rd.u_burst.product_valid
+        && !u_agent.u_rd.u_burst.product_marker;
+    r_end[4+OUTSTANDING] = 1'b1;
+    r_tag[4+OUTSTANDING] = u_agent.u_rd.u_burst.product_side;
+
+    for (int entry = 0; entry < 2; entry++) begin
+      r_cmd_entry = entry == 0 ? u_agent.u_rd.u_cmd_fifo.out_data : u_agent.u_rd.u_cmd_fifo.body[0];
+      r_present[5+OUTSTANDING+entry] = entry < int'(u_agent.u_rd.u_cmd_fifo.count)
+          && r_cmd_entry[CmdW-1] == 1'b0;
+      r_end[5+OUTSTANDING+entry] = 1'b1;
+      r_tag[5+OUTSTANDING+entry] = r_cmd_entry[RdTagW-1:0];
+    end
+  end
+
+  // Count the command ends. A beat or burst that does not end its command
+  // carries the tag of the end that follows it, and the tracked command's
+  // places carry its tag.
+  always_comb begin
+    r_ends     = '0;
+    r_tags_ok  = 1'b1;
+    r_open     = 1'b0;
+    r_open_tag = '0;
+    for (int place = 0; place < Places; place++) begin
+      if (r_present[place]) begin
+        if (r_open && r_tag[place] != r_open_tag) begin
+          r_tags_ok = 1'b0;
+        end
+        if (rd_tracking && r_ends == 8'(rd_ahead) && r_tag[place] != rd_tag) begin
+          r_tags_ok = 1'b0;
+        end
+        if (r_end[place]) begin
+          r_ends = r_ends + 8'd1;
+          r_open = 1'b0;
+        end else begin
+          r_open     = 1'b1;
+          r_open_tag = r_tag[place];
+        end
+      end
+    end
+    if (r_open) begin
+      r_tags_ok = 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Row ownership
   // ===========================================================================
 
@@ -315,7 +452,7 @@ module sch_fm_agent_formal
   // Outstanding bursts
   // ===========================================================================
 
-  if (GROUP == 0 || GROUP == 2 || GROUP == 4) begin : g_outstanding
+  if (GROUP == 0 || GROUP == 2 || GROUP == 4 || GROUP == 5) begin : g_outstanding
     a_writes_open :
     assert property (@(posedge clk) !live || writes_open <= 8'(OUTSTANDING));
 
@@ -386,6 +523,17 @@ module sch_fm_agent_formal
   if (GROUP == 0 || GROUP == 5) begin : g_read_data
     a_r_after_cmd :
     assert property (@(posedge clk) !live || !rd.r_valid || rd_level != '0);
+
+    // Helper invariants for induction
+    a_read_fifos :
+    assert property (@(posedge clk) !live || r_fifos_ok);
+
+    a_read_ends :
+    assert property (@(posedge clk) !live || r_ends == 8'(rd_level) && (!rd_tracking
+        || rd_ahead < rd_level));
+
+    a_read_tags :
+    assert property (@(posedge clk) !live || r_tags_ok);
 
     a_r_tag :
     assert property (@(posedge clk) !live || !rd.r_valid || !rd_tracking || rd_ahead != '0
