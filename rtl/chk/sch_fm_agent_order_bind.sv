@@ -7,7 +7,7 @@ bind sch_fm_agent sch_fm_agent_order_chk u_sch_fm_agent_order_chk (
     .rst_n       (rst_n),
     .rd_cmd_valid(rd.cmd_valid),
     .rd_cmd_ready(rd.cmd_ready),
-    .rd_cmd_data (rd.cmd_type == RdData),
+    .rd_cmd_data (rd.cmd_type == sch_pkg::RdData),
     .rd_cmd_tag  (rd.cmd_tag),
     .rd_r_valid  (rd.r_valid),
     .rd_r_ready  (rd.r_ready),
