@@ -519,3 +519,121 @@ The present bench has the following limits.
   the later steps of that scenario do not run until the cause is fixed.
 * The long last line may also raise IN_DROP, since its extra beats follow
   the frame's last line, and the test accepts either.
+
+5 Formal Proofs
+===============
+
+5.1 Harnesses
+-------------
+
+The FIFO and the memory agent are also proven with SymbiYosys. A harness in
+``dv/formal`` instantiates the unit, leaves every input free and states each
+property as a clocked assertion of one expression over shadow registers,
+because the formal front end takes no implications or sequences. The first
+clock is a reset, and a reset may be applied again at any clock. The memory
+may stall any channel for any time, and is assumed to send a write response
+only for a burst whose last beat it has taken, and read data only while a
+read burst is open. The frame geometry is free and may change at any clock.
+
+Order is checked with one tracked entry. A free input selects any push, and a
+shadow counter holds the number of entries ahead of the tracked one, which
+drops with each pop. The entry must then be at the head with its own data
+whenever nothing is ahead of it. Since any entry can be the tracked one,
+an entry lost, duplicated or reordered fails the proof. The same tracker
+(``sch_fifo_track``) serves the agent, where the tracked entry is a write
+burst against its data beats or a read command against the beats that answer
+it.
+
+The memory agent has no size parameters, so it is proven with its eight
+outstanding bursts per direction and four open slice rows. The proofs of the
+agent are split into groups. The write data group carries helper invariants
+that tie the tracked burst to its place in the agent's burst FIFO. The read
+data group walks every place a read command can be, from the command queue
+to the beats for the parser, and requires each beat or burst to carry the tag
+of the command it belongs to. Both need the outstanding group's invariants,
+and the write data group also needs the page group's, so these join them. A
+helper invariant is asserted and proven like any other.
+
+5.2 Results
+-----------
+
+``make formal`` runs every proof and fails on a failed or undecided proof, or
+one whose tool did not run. The proofs are listed in the following table, with
+the make target of each. The FIFO is proven by PDR and the agent by
+k-induction of depth 6, and both are unbounded.
+
+=============================================  ============  ================  ==========  ==========  ==========================
+Property                                       Unit          Parameters        Engine      Depth       Make target
+=============================================  ============  ================  ==========  ==========  ==========================
+level equals pushes less pops                  ``sch_fifo``  WIDTH 4,          abc pdr     unbounded   ``formal-sch_fifo.depth2``
+                                                             DEPTH 2, 3, 4,                            to ``depth8``
+                                                             5 and 8
+tracked entry stays inside until it leaves     ``sch_fifo``  as above          abc pdr     unbounded   as above
+tracked entry at the head, with its data,      ``sch_fifo``  as above          abc pdr     unbounded   as above
+when nothing is ahead of it
+no push when full, no pop when empty           ``sch_fifo``  as above          abc pdr     unbounded   as above
+output valid when not empty, input ready       ``sch_fifo``  as above          abc pdr     unbounded   as above
+when not full, from the second clock after
+reset
+encoder and decoder never hold the same        agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+slice row                                                                      yices
+at most 8 write and 8 read bursts              agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+outstanding                                                                    yices                   ``.outstanding``
+bursts of 1 to 16 aligned beats, none          agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.pages``
+crossing a 4 KB page, on both channels                                         yices
+write beats only after their address, and      agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+``wlast`` on exactly the last beat of each                                     yices                   ``.write_data``
+burst
+read beats for the parser only while a read    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+command is open, each with the tag of the                                      yices                   ``.read_data``
+oldest open command
+=============================================  ============  ================  ==========  ==========  ==========================
+
+Every proof of the table passed in the last run of ``make formal``, which
+took about two minutes with four jobs on a loaded machine.
+
+5.3 Assertions in Simulation
+----------------------------
+
+Each proven property is also a concurrent assertion in a bound checker, as
+the following table shows. The checkers are listed in the checker file list,
+so every top-level test runs them. The unit testbenches read their own file
+lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
+with the new checkers bound, as the tests ``sva_fifo_*`` and
+``sva_fm_agent_*``. In simulation the tracker takes every push that finds it
+free.
+
+==================================  =====================================================
+Proof                               Concurrent assertions
+==================================  =====================================================
+FIFO level, inside, head            ``sch_fifo_order_chk``: ``a_level_shadow``,
+                                    ``a_tracked_inside``, ``a_tracked_head``
+FIFO bounds and progress            ``sch_fifo_chk``: ``a_no_push_full``,
+                                    ``a_no_pop_empty``, ``a_valid_level``, and
+                                    ``sch_fifo_order_chk``: ``a_ready_with_room``
+agent rows                          ``sch_fm_agent_chk``: ``a_rows_disjoint``
+agent outstanding bursts            ``sch_fm_agent_chk``: ``a_writes_open``,
+                                    ``a_reads_open``
+agent pages                         ``sch_fm_agent_chk``: ``a_aw_form``, ``a_ar_form``,
+                                    ``a_aw_page``, ``a_ar_page``
+agent write data                    ``sch_fm_agent_chk``: ``a_w_after_aw``,
+                                    ``a_wlast_place``
+agent read data                     ``sch_fm_agent_order_chk``: ``a_r_after_cmd``,
+                                    ``a_r_tag``
+==================================  =====================================================
+
+5.4 Limits
+----------
+
+The proofs have the following limits.
+
+* The burst address is not proven to lie within its slice's region, and no
+  bound on the time from a command to its burst is proven.
+* The memory's ``rlast`` is left free, so the number of read beats that
+  answer a command is not proven. The write side, where the agent sets
+  ``wlast``, is proven.
+* The slice-row rule is proven as exclusive ownership of the rows inside
+  the agent. That every decoded frame shows each slice row wholly old or
+  wholly new is left to the top-level tests (section 1.6).
+* The balance FIFOs, the slot model of the mux and the read windows of the
+  parser have no proof.
