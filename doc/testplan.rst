@@ -577,6 +577,11 @@ when not full, from the second clock after
 reset
 encoder and decoder never hold the same        agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
 slice row                                                                      yices
+a read passes the interlock only to a row      agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+the encoder does not hold, and a write only                                    yices
+to a row the decoder does not hold
+a write and a read of one row never pass in    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+one clock                                                                      yices
 at most 8 write and 8 read bursts              agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
 outstanding                                                                    yices                   ``.outstanding``
 bursts of 1 to 16 aligned beats, none          agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.pages``
@@ -611,7 +616,10 @@ FIFO level, inside, head            ``sch_fifo_order_chk``: ``a_level_shadow``,
 FIFO bounds and progress            ``sch_fifo_chk``: ``a_no_push_full``,
                                     ``a_no_pop_empty``, ``a_valid_level``, and
                                     ``sch_fifo_order_chk``: ``a_ready_with_room``
-agent rows                          ``sch_fm_agent_chk``: ``a_rows_disjoint``
+agent rows                          ``sch_fm_agent_chk``: ``a_rows_disjoint``, and
+                                    ``sch_fm_agent_order_chk``:
+                                    ``a_read_row_not_written``,
+                                    ``a_write_row_not_read``, ``a_one_row_one_side``
 agent outstanding bursts            ``sch_fm_agent_chk``: ``a_writes_open``,
                                     ``a_reads_open``
 agent pages                         ``sch_fm_agent_chk``: ``a_aw_form``, ``a_ar_form``,

@@ -443,9 +443,25 @@ module sch_fm_agent_formal
     end
   end
 
+  logic wr_passes;
+  logic rd_passes;
+
+  assign wr_passes = u_agent.wr_head_taken && u_agent.wr_head_data;
+  assign rd_passes = u_agent.rd_head_taken && u_agent.rd_head_data;
+
   if (GROUP == 0 || GROUP == 1) begin : g_rows
     a_rows_disjoint :
     assert property (@(posedge clk) !live || !shared_row);
+
+    a_read_row_not_written :
+    assert property (@(posedge clk) !live || !rd_passes || !u_agent.enc_has_rd_row);
+
+    a_write_row_not_read :
+    assert property (@(posedge clk) !live || !wr_passes || !u_agent.dec_has_wr_row);
+
+    a_one_row_one_side :
+    assert property (@(posedge clk) !live || !(wr_passes && rd_passes
+        && u_agent.wr_head_row == u_agent.rd_head_row));
   end
 
   // ===========================================================================

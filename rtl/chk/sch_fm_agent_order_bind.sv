@@ -1,16 +1,22 @@
 // =============================================================================
-// sch_fm_agent_order_bind.sv : attaches the agent read order checker
+// sch_fm_agent_order_bind.sv : attaches the agent order checker
 // =============================================================================
 
 bind sch_fm_agent sch_fm_agent_order_chk u_sch_fm_agent_order_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rd_cmd_valid(rd.cmd_valid),
-    .rd_cmd_ready(rd.cmd_ready),
-    .rd_cmd_data (rd.cmd_type == sch_pkg::RdData),
-    .rd_cmd_tag  (rd.cmd_tag),
-    .rd_r_valid  (rd.r_valid),
-    .rd_r_ready  (rd.r_ready),
-    .rd_r_last   (rd.r_last),
-    .rd_r_tag    (rd.r_tag)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .rd_cmd_valid  (rd.cmd_valid),
+    .rd_cmd_ready  (rd.cmd_ready),
+    .rd_cmd_data   (rd.cmd_type == sch_pkg::RdData),
+    .rd_cmd_tag    (rd.cmd_tag),
+    .rd_r_valid    (rd.r_valid),
+    .rd_r_ready    (rd.r_ready),
+    .rd_r_last     (rd.r_last),
+    .rd_r_tag      (rd.r_tag),
+    .wr_passes     (wr_head_taken && wr_head_data),
+    .wr_row        (wr_head_row),
+    .rd_passes     (rd_head_taken && rd_head_data),
+    .rd_row        (rd_head_row),
+    .enc_has_rd_row(enc_has_rd_row),
+    .dec_has_wr_row(dec_has_wr_row)
 );

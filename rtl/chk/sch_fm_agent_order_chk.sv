@@ -1,20 +1,27 @@
 // =============================================================================
-// sch_fm_agent_order_chk.sv : read data order checker of the memory agent
+// sch_fm_agent_order_chk.sv : read order and row passing checker of the agent
 // =============================================================================
 
 module sch_fm_agent_order_chk
   import sch_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              rd_cmd_valid,
-    input logic              rd_cmd_ready,
-    input logic              rd_cmd_data,
-    input logic [RdTagW-1:0] rd_cmd_tag,
-    input logic              rd_r_valid,
-    input logic              rd_r_ready,
-    input logic              rd_r_last,
-    input logic [RdTagW-1:0] rd_r_tag
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 rd_cmd_valid,
+    input logic                 rd_cmd_ready,
+    input logic                 rd_cmd_data,
+    input logic [   RdTagW-1:0] rd_cmd_tag,
+    input logic                 rd_r_valid,
+    input logic                 rd_r_ready,
+    input logic                 rd_r_last,
+    input logic [   RdTagW-1:0] rd_r_tag,
+    // commands passing the interlock
+    input logic                 wr_passes,
+    input logic [SliceRowW-1:0] wr_row,
+    input logic                 rd_passes,
+    input logic [SliceRowW-1:0] rd_row,
+    input logic                 enc_has_rd_row,
+    input logic                 dec_has_wr_row
 );
 
   localparam int TrackDepth = 31;
@@ -54,5 +61,21 @@ module sch_fm_agent_order_chk
   assert property (@(posedge clk) disable iff (!rst_n) rd_r_valid && tracking && ahead == '0
       |-> rd_r_tag == tag)
   else $error("%m: read data tag %0d, command tag %0d", rd_r_tag, tag);
+
+  // ===========================================================================
+  // Rows passing the interlock
+  // ===========================================================================
+
+  a_read_row_not_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_passes |-> !enc_has_rd_row)
+  else $error("%m: read of slice row %0d passed while the encoder holds it", rd_row);
+
+  a_write_row_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_passes |-> !dec_has_wr_row)
+  else $error("%m: write of slice row %0d passed while the decoder holds it", wr_row);
+
+  a_one_row_one_side :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_passes && rd_passes |-> wr_row != rd_row)
+  else $error("%m: write and read of slice row %0d passed in one clock", wr_row);
 
 endmodule
