@@ -559,20 +559,24 @@ helper invariant is asserted and proven like any other.
 
 ``make formal`` runs every proof and fails on a failed or undecided proof, or
 one whose tool did not run. The proofs are listed in the following table, with
-the make target of each. The FIFO is proven by PDR and the agent by
-k-induction of depth 6, and both are unbounded.
+the make target of each. The FIFO is proven by PDR at the depths up to 8 and
+by k-induction of depth 4 at depth 32, the depth of the mux's zero queue,
+where PDR had not finished after four minutes. For the induction the FIFO
+harness adds helper invariants that place the tracked entry in the FIFO's
+body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
+The agent is proven by k-induction of depth 6. Every proof is unbounded.
 
 =============================================  ============  ================  ==========  ==========  ==========================
 Property                                       Unit          Parameters        Engine      Depth       Make target
 =============================================  ============  ================  ==========  ==========  ==========================
-level equals pushes less pops                  ``sch_fifo``  WIDTH 4,          abc pdr     unbounded   ``formal-sch_fifo.depth2``
-                                                             DEPTH 2, 3, 4,                            to ``depth8``
-                                                             5 and 8
-tracked entry stays inside until it leaves     ``sch_fifo``  as above          abc pdr     unbounded   as above
-tracked entry at the head, with its data,      ``sch_fifo``  as above          abc pdr     unbounded   as above
+level equals pushes less pops                  ``sch_fifo``  WIDTH 4,          abc pdr,    unbounded   ``formal-sch_fifo.depth2``
+                                                             DEPTH 2, 3, 4,    smtbmc                  to ``depth32``
+                                                             5, 8 and 32       yices at 32
+tracked entry stays inside until it leaves     ``sch_fifo``  as above          as above    unbounded   as above
+tracked entry at the head, with its data,      ``sch_fifo``  as above          as above    unbounded   as above
 when nothing is ahead of it
-no push when full, no pop when empty           ``sch_fifo``  as above          abc pdr     unbounded   as above
-output valid when not empty, input ready       ``sch_fifo``  as above          abc pdr     unbounded   as above
+no push when full, no pop when empty           ``sch_fifo``  as above          as above    unbounded   as above
+output valid when not empty, input ready       ``sch_fifo``  as above          as above    unbounded   as above
 when not full, from the second clock after
 reset
 encoder and decoder never hold the same        agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``

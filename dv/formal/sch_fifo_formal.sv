@@ -101,6 +101,38 @@ module sch_fifo_formal #(
   assert property (@(posedge clk) !settled || !rst_n || (!pop || count != '0) && (!push
       || 32'(count) < DEPTH));
 
+  // Helper invariants for induction: the pointers agree with the levels, and
+  // the tracked entry sits in the body at its place behind the head.
+  localparam int BodyDepth = DEPTH - 1;
+
+  int   body_place;
+  int   next_write;
+  logic fifo_consistent;
+  logic tracked_in_place;
+
+  always_comb begin
+    body_place = int'(u_fifo.read_pointer) + int'(ahead) - 1;
+    if (body_place >= BodyDepth) begin
+      body_place = body_place - BodyDepth;
+    end
+    next_write = int'(u_fifo.read_pointer) + int'(u_fifo.body_count);
+    if (next_write >= BodyDepth) begin
+      next_write = next_write - BodyDepth;
+    end
+  end
+
+  assign fifo_consistent = int'(u_fifo.body_count) == int'(count) - int'(out_valid)
+      && int'(u_fifo.read_pointer) < BodyDepth && int'(u_fifo.write_pointer) == next_write;
+  assign tracked_in_place = !tracking || ahead == '0 || u_fifo.body[body_place[$clog2(
+      BodyDepth+1
+  )-1:0]] == data;
+
+  a_pointers :
+  assert property (@(posedge clk) !settled || !rst_n || fifo_consistent);
+
+  a_tracked_place :
+  assert property (@(posedge clk) !settled || !rst_n || tracked_in_place);
+
   // progress: output whenever not empty, input whenever not full
   a_progress :
   assert property (@(posedge clk) !settled || !rst_n || out_valid == (count != '0) && in_ready
