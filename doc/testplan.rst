@@ -571,7 +571,7 @@ Property                                       Unit          Parameters        E
 =============================================  ============  ================  ==========  ==========  ==========================
 level equals pushes less pops                  ``sch_fifo``  WIDTH 4,          abc pdr,    unbounded   ``formal-sch_fifo.depth2``
                                                              DEPTH 2, 3, 4,    smtbmc                  to ``depth32``
-                                                             5, 8 and 32       yices at 32
+                                                             5, 8 and 32       yices (32)
 tracked entry stays inside until it leaves     ``sch_fifo``  as above          as above    unbounded   as above
 tracked entry at the head, with its data,      ``sch_fifo``  as above          as above    unbounded   as above
 when nothing is ahead of it
