@@ -609,8 +609,9 @@ the following table shows. The checkers are listed in the checker file list,
 so every top-level test runs them. The unit testbenches read their own file
 lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
 with the new checkers bound, as the tests ``sva_fifo_*`` and
-``sva_fm_agent_*``. In simulation the tracker takes every push that finds it
-free.
+``sva_fm_agent_*``, and one bench each of the mux, parser, ingest, decision,
+output and mode decision loop with the FIFO order checker bound. In
+simulation the tracker takes every push that finds it free.
 
 ==================================  =====================================================
 Proof                               Concurrent assertions

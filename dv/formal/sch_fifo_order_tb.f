@@ -1,4 +1,2 @@
 -f dv/unit/fifo/sch_fifo_tb.f
-rtl/chk/sch_fifo_track.sv
-rtl/chk/sch_fifo_order_chk.sv
-rtl/chk/sch_fifo_order_bind.sv
+-f dv/formal/sch_fifo_order.f

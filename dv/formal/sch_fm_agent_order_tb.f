@@ -1,6 +1,4 @@
 -f dv/unit/fm_agent/sch_fm_agent_tb.f
-rtl/chk/sch_fifo_track.sv
-rtl/chk/sch_fifo_order_chk.sv
-rtl/chk/sch_fifo_order_bind.sv
+-f dv/formal/sch_fifo_order.f
 rtl/chk/sch_fm_agent_order_chk.sv
 rtl/chk/sch_fm_agent_order_bind.sv

@@ -1,0 +1,2 @@
+-f dv/unit/ingest/sch_ingest_tb.f
+-f dv/formal/sch_fifo_order.f
