@@ -526,7 +526,8 @@ The present bench has the following limits.
 5.1 Harnesses
 -------------
 
-The FIFO and the memory agent are also proven with SymbiYosys. A harness in
+The FIFO, the zero queue of the mux and the memory agent are also proven
+with SymbiYosys. A harness in
 ``dv/formal`` instantiates the unit, leaves every input free and states each
 property as a clocked assertion of one expression over shadow registers,
 because the formal front end takes no implications or sequences. The first
@@ -543,6 +544,11 @@ an entry lost, duplicated or reordered fails the proof. The same tracker
 (``sch_fifo_track``) serves the agent, where the tracked entry is a write
 burst against its data beats or a read command against the beats that answer
 it.
+
+The zero queue of the mux (``sch_mux_zero``) is proven in the same way, with
+the tracked entry followed from the queue through the chunker. Its input is
+assumed to hold no entry of the unused kind and no fill of zero beats, and a
+concurrent assertion checks that the mux keeps to this.
 
 The memory agent has no size parameters, so it is proven with its eight
 outstanding bursts per direction and four open slice rows. The proofs of the
@@ -596,10 +602,15 @@ burst
 read beats for the parser only while a read    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
 command is open, each with the tag of the                                      yices                   ``.read_data``
 oldest open command
+each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
+it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
+entry's kind, slice and row that cover its
+beats in 16-beat steps, and nothing of it is
+offered after its last command
 =============================================  ============  ================  ==========  ==========  ==========================
 
 Every proof of the table passed in the last run of ``make formal``, which
-took about two minutes with four jobs on a loaded machine.
+took under three minutes with four jobs on a loaded machine.
 
 5.3 Assertions in Simulation
 ----------------------------
@@ -610,7 +621,8 @@ so every top-level test runs them. The unit testbenches read their own file
 lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
 with the new checkers bound, as the tests ``sva_fifo_*`` and
 ``sva_fm_agent_*``, and one bench each of the mux, parser, ingest, decision,
-output and mode decision loop with the FIFO order checker bound. In
+output and mode decision loop with the FIFO order checker bound, the mux's
+also with the zero queue checker. In
 simulation the tracker takes every push that finds it free.
 
 ==================================  =====================================================
@@ -633,6 +645,9 @@ agent write data                    ``sch_fm_agent_chk``: ``a_w_after_aw``,
                                     ``a_wlast_place``
 agent read data                     ``sch_fm_agent_order_chk``: ``a_r_after_cmd``,
                                     ``a_r_tag``
+zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
+                                    ``a_offered``, ``a_command``, ``a_no_repeat``,
+                                    and ``a_entry_legal`` for the assumption
 ==================================  =====================================================
 
 5.4 Limits
@@ -648,5 +663,8 @@ The proofs have the following limits.
 * The slice-row rule is proven as exclusive ownership of the rows inside
   the agent. That every decoded frame shows each slice row wholly old or
   wholly new is left to the top-level tests (section 1.6).
-* The balance FIFOs, the slot model of the mux and the read windows of the
-  parser have no proof.
+* The balance FIFOs of the mux are ``sch_fifo`` instances of depth 4 and
+  are covered by the FIFO proof alone. The slot model of the mux and the
+  read windows of the parser have no proof.
+* The zero queue is proven at depths 2 and 4, not at its depth of 32 in the
+  design, whose FIFO is proven on its own at that depth.

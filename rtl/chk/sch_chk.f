@@ -28,6 +28,7 @@ rtl/chk/sch_mux_chk.sv
 rtl/chk/sch_mux_comb_chk.sv
 rtl/chk/sch_mux_window_chk.sv
 rtl/chk/sch_mux_context_chk.sv
+rtl/chk/sch_mux_zero_order_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
@@ -44,3 +45,4 @@ rtl/chk/sch_regs_bind.sv
 rtl/chk/sch_mux_bind.sv
 rtl/chk/sch_fifo_order_bind.sv
 rtl/chk/sch_fm_agent_order_bind.sv
+rtl/chk/sch_mux_zero_order_bind.sv
