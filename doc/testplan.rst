@@ -527,10 +527,10 @@ The present bench has the following limits.
 -------------
 
 The FIFO, the zero queue of the mux and the memory agent are also proven
-with SymbiYosys. A harness in
-``dv/formal`` instantiates the unit, leaves every input free and states each
-property as a clocked assertion of one expression over shadow registers,
-because the formal front end takes no implications or sequences. The first
+with SymbiYosys. A harness in ``dv/formal`` instantiates the unit, leaves
+every input free and states each property as a clocked assertion of one
+expression over shadow registers, because the formal front end takes no
+implications or sequences. The first
 clock is a reset, and a reset may be applied again at any clock. The memory
 may stall any channel for any time, and is assumed to send a write response
 only for a burst whose last beat it has taken, and read data only while a
@@ -570,7 +570,8 @@ by k-induction of depth 4 at depth 32, the depth of the mux's zero queue,
 where PDR had not finished after four minutes. For the induction the FIFO
 harness adds helper invariants that place the tracked entry in the FIFO's
 body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
-The agent is proven by k-induction of depth 6. Every proof is unbounded.
+The zero queue is proven by PDR and the agent by k-induction of depth 6.
+Every proof is unbounded.
 
 =============================================  ============  ================  ==========  ==========  ==========================
 Property                                       Unit          Parameters        Engine      Depth       Make target
