@@ -3,6 +3,8 @@
 # =============================================================================
 
 # Each task proves one group of properties of the harness by k-induction.
+# The burst addresses are checked only to a depth of 12 clocks on a small
+# frame, because the solver stalled on the full-width address product.
 
 [tasks]
 rows
@@ -10,13 +12,17 @@ outstanding
 pages
 write_data
 read_data
+addresses
 
 [options]
-mode prove
-depth 6
+~addresses: mode prove
+~addresses: depth 6
+addresses: mode bmc
+addresses: depth 12
 
 [engines]
-smtbmc yices
+~addresses: smtbmc yices
+addresses: smtbmc bitwuzla
 
 [script]
 rows: read_slang -G GROUP=1 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
@@ -24,6 +30,7 @@ outstanding: read_slang -G GROUP=2 --top sch_fm_agent_formal -f sch_fm_agent_for
 pages: read_slang -G GROUP=3 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 write_data: read_slang -G GROUP=4 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 read_data: read_slang -G GROUP=5 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+addresses: read_slang -G GROUP=6 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 prep -top sch_fm_agent_formal
 
 [files]

@@ -556,4 +556,108 @@ module sch_fm_agent_formal
         || rd.r_tag == rd_tag);
   end
 
+  // ===========================================================================
+  // Burst addresses
+  // ===========================================================================
+
+  // Checked to a bounded depth only. No helper invariants tie the address
+  // pipeline to the tracked command, and the full-width product stalled the
+  // solver, so the frame is kept small.
+  if (GROUP == 6) begin : g_addresses
+    // a small frame: eight slices of under 64 beats
+    localparam int SmallSlices = 8;
+    localparam int SmallSliceBeats = 64;
+
+    logic                                        started_late = 1'b0;
+    sch_fmt_t                                    fmt_held;
+    logic                                        cmd_tracking;
+    logic     [                  LevelWidth-1:0] cmd_ahead;
+    logic     [                  LevelWidth-1:0] cmd_level;
+    logic     [SliceIdxW+BeatOffW+BurstLenW-1:0] cmd_bits;
+    logic     [                   SliceIdxW-1:0] cmd_slice;
+    logic     [                    BeatOffW-1:0] cmd_beat;
+    logic     [                   BurstLenW-1:0] cmd_len;
+    logic                                        cmd_passes;
+    logic                                        mid;
+    logic     [                            27:0] next_beat;
+    logic     [                   BurstLenW-1:0] remaining;
+    logic     [                            27:0] slice_start;
+    logic     [                            27:0] burst_start;
+    logic     [                            27:0] burst_offset;
+    logic                                        at_head;
+
+    // configuration held, and every command within its slice region
+    always_ff @(posedge clk) begin
+      started_late <= started;
+      fmt_held     <= enc_fmt;
+    end
+
+    always_comb begin
+      if (started_late) begin
+        assume (enc_fmt == fmt_held);
+      end
+      assume (enc_fmt.slice_beats < BeatOffW'(SmallSliceBeats));
+      if (wr_cmd_valid && (wr_cmd_type == WrData || wr_cmd_type == WrZero)) begin
+        assume (32'(wr_cmd_beat) + 32'(wr_cmd_len) < 32'(enc_fmt.slice_beats));
+        assume (wr_cmd_slice < SliceIdxW'(SmallSlices));
+      end
+    end
+
+    assign cmd_passes = wr.cmd_valid && wr.cmd_ready && (wr.cmd_type == WrData
+        || wr.cmd_type == WrZero);
+
+    sch_fifo_track #(
+        .WIDTH(SliceIdxW + BeatOffW + BurstLenW),
+        .DEPTH(TRACK_DEPTH)
+    ) u_cmd_track (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .push    (cmd_passes),
+        .pop     (aw_fire && u_agent.u_wr.aw_cmd_last),
+        .in_data ({wr.cmd_slice, wr.cmd_beat, wr.cmd_len}),
+        .pick    (pick_aw),
+        .tracking(cmd_tracking),
+        .ahead   (cmd_ahead),
+        .data    (cmd_bits),
+        .level   (cmd_level)
+    );
+
+    assign {cmd_slice, cmd_beat, cmd_len} = cmd_bits;
+    assign at_head = cmd_tracking && cmd_ahead == '0;
+    assign slice_start = enc_fmt.fm_base[31:4] + 28'(cmd_slice) * 28'(enc_fmt.slice_beats);
+    assign burst_start = axi.awaddr[31:4];
+    assign burst_offset = burst_start - slice_start;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        mid <= 1'b0;
+      end else if (at_head && aw_fire) begin
+        mid       <= !u_agent.u_wr.aw_cmd_last;
+        next_beat <= burst_start + 28'(axi.awlen) + 28'd1;
+        remaining <= cmd_len - BurstLenW'(axi.awlen) - 1'b1;
+      end
+    end
+
+    // the command's first burst starts at its beat in its slice
+    a_first_address :
+    assert property (@(posedge clk) !live || !at_head || !axi.awvalid || mid
+        || burst_offset == 28'(cmd_beat));
+
+    // a second burst follows the first and carries the rest
+    a_second_address :
+    assert property (@(posedge clk) !live || !at_head || !axi.awvalid || !mid
+        || burst_start == next_beat && u_agent.u_wr.aw_cmd_last
+        && axi.awlen == 8'(remaining));
+
+    // a single burst carries every beat, a first one only some
+    a_lengths :
+    assert property (@(posedge clk) !live || !at_head || !axi.awvalid || mid
+        || (u_agent.u_wr.aw_cmd_last ? axi.awlen == 8'(cmd_len) : axi.awlen < 8'(cmd_len)));
+
+    // every burst lies within the slice region
+    a_slice_range :
+    assert property (@(posedge clk) !live || !at_head || !axi.awvalid
+        || 32'(burst_offset) + 32'(axi.awlen) < 32'(enc_fmt.slice_beats));
+  end
+
 endmodule
