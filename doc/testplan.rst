@@ -534,7 +534,8 @@ implications or sequences. The first
 clock is a reset, and a reset may be applied again at any clock. The memory
 may stall any channel for any time, and is assumed to send a write response
 only for a burst whose last beat it has taken, and read data only while a
-read burst is open. The frame geometry is free and may change at any clock.
+read burst is open. The frame geometry is free and may change at any clock,
+but for the address check of section 5.2.
 
 Order is checked with one tracked entry. A free input selects any push, and a
 shadow counter holds the number of entries ahead of the tracked one, which
@@ -571,7 +572,12 @@ where PDR had not finished after four minutes. For the induction the FIFO
 harness adds helper invariants that place the tracked entry in the FIFO's
 body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
 The zero queue is proven by PDR and the agent by k-induction of depth 6.
-Every proof is unbounded.
+Every proof is unbounded but one. The burst addresses of the agent are
+checked by bounded model checking to a depth of 12 clocks, on a frame of
+eight slices of under 64 beats with the configuration held, because the
+solver stalled for ten minutes at the seventh clock on the full-width
+address product. Twelve clocks take the first commands after reset through
+the agent, including a burst split at a 4 KB page.
 
 =============================================  ============  ================  ==========  ==========  ==========================
 Property                                       Unit          Parameters        Engine      Depth       Make target
@@ -603,6 +609,9 @@ burst
 read beats for the parser only while a read    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
 command is open, each with the tag of the                                      yices                   ``.read_data``
 oldest open command
+a write command's bursts start at its beat     agent         8 slices of       smtbmc      12 clocks   ``formal-sch_fm_agent``
+in its slice, follow each other, carry its                   under 64 beats    bitwuzla                ``.addresses``
+beats and stay within the slice region
 each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
 it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
 entry's kind, slice and row that cover its
@@ -611,7 +620,7 @@ offered after its last command
 =============================================  ============  ================  ==========  ==========  ==========================
 
 Every proof of the table passed in the last run of ``make formal``, which
-took under three minutes with four jobs on a loaded machine.
+took about four minutes with four jobs on a loaded machine.
 
 5.3 Assertions in Simulation
 ----------------------------
@@ -646,6 +655,9 @@ agent write data                    ``sch_fm_agent_chk``: ``a_w_after_aw``,
                                     ``a_wlast_place``
 agent read data                     ``sch_fm_agent_order_chk``: ``a_r_after_cmd``,
                                     ``a_r_tag``
+agent burst addresses               ``sch_fm_agent_order_chk``: ``a_cmd_inside``,
+                                    ``a_first_address``, ``a_second_address``,
+                                    ``a_lengths``, ``a_slice_range``
 zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
                                     ``a_offered``, ``a_command``, ``a_no_repeat``,
                                     and ``a_entry_legal`` for the assumption
@@ -656,8 +668,10 @@ zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_insi
 
 The proofs have the following limits.
 
-* The burst address is not proven to lie within its slice's region, and no
-  bound on the time from a command to its burst is proven.
+* The burst addresses are checked to a bounded depth on a small frame only.
+  In simulation the checker takes the slice region from the configuration
+  one clock after the tracked command is accepted.
+* No bound on the time from a command to its burst is proven.
 * The memory's ``rlast`` is left free, so the number of read beats that
   answer a command is not proven. The write side, where the agent sets
   ``wlast``, is proven.
