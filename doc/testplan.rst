@@ -560,3 +560,167 @@ neighbourhood store, the parser's rate control, the reconstruction wavefront
 and the mux context store each have a survivor and stay out. The
 neighbourhood predictor, whose rows are killed or proved equivalent, stays out
 while the store is reworked.
+
+6 Formal Proofs
+===============
+
+6.1 Harnesses
+-------------
+
+The FIFO, the zero queue of the mux and the memory agent are also proven
+with SymbiYosys. A harness in ``dv/formal`` instantiates the unit, leaves
+every input free and states each property as a clocked assertion of one
+expression over shadow registers, because the formal front end takes no
+implications or sequences. The first
+clock is a reset, and a reset may be applied again at any clock. The memory
+may stall any channel for any time, and is assumed to send a write response
+only for a burst whose last beat it has taken, and read data only while a
+read burst is open. The frame geometry is free and may change at any clock,
+but for the address check of section 5.2.
+
+Order is checked with one tracked entry. A free input selects any push, and a
+shadow counter holds the number of entries ahead of the tracked one, which
+drops with each pop. The entry must then be at the head with its own data
+whenever nothing is ahead of it. Since any entry can be the tracked one,
+an entry lost, duplicated or reordered fails the proof. The same tracker
+(``sch_fifo_track``) serves the agent, where the tracked entry is a write
+burst against its data beats or a read command against the beats that answer
+it.
+
+The zero queue of the mux (``sch_mux_zero``) is proven in the same way, with
+the tracked entry followed from the queue through the chunker. Its input is
+assumed to hold no entry of the unused kind and no fill of zero beats, and a
+concurrent assertion checks that the mux keeps to this.
+
+The memory agent has no size parameters, so it is proven with its eight
+outstanding bursts per direction and four open slice rows. The proofs of the
+agent are split into groups. The write data group carries helper invariants
+that tie the tracked burst to its place in the agent's burst FIFO. The read
+data group walks every place a read command can be, from the command queue
+to the beats for the parser, and requires each beat or burst to carry the tag
+of the command it belongs to. Both need the outstanding group's invariants,
+and the write data group also needs the page group's, so these join them. A
+helper invariant is asserted and proven like any other.
+
+6.2 Results
+-----------
+
+``make formal`` runs every proof and fails on a failed or undecided proof, or
+one whose tool did not run. The proofs are listed in the following table, with
+the make target of each. The FIFO is proven by PDR at the depths up to 8 and
+by k-induction of depth 4 at depth 32, the depth of the mux's zero queue,
+where PDR had not finished after four minutes. For the induction the FIFO
+harness adds helper invariants that place the tracked entry in the FIFO's
+body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
+The zero queue is proven by PDR and the agent by k-induction of depth 6.
+Every proof is unbounded but one. The burst addresses of the agent are
+checked by bounded model checking to a depth of 12 clocks, on a frame of
+eight slices of under 64 beats with the configuration held, because the
+solver stalled for ten minutes at the seventh clock on the full-width
+address product. Twelve clocks take the first commands after reset through
+the agent, including a burst split at a 4 KB page.
+
+=============================================  ============  ================  ==========  ==========  ==========================
+Property                                       Unit          Parameters        Engine      Depth       Make target
+=============================================  ============  ================  ==========  ==========  ==========================
+level equals pushes less pops                  ``sch_fifo``  WIDTH 4,          abc pdr,    unbounded   ``formal-sch_fifo.depth2``
+                                                             DEPTH 2, 3, 4,    smtbmc                  to ``depth32``
+                                                             5, 8 and 32       yices (32)
+tracked entry stays inside until it leaves     ``sch_fifo``  as above          as above    unbounded   as above
+tracked entry at the head, with its data,      ``sch_fifo``  as above          as above    unbounded   as above
+when nothing is ahead of it
+no push when full, no pop when empty           ``sch_fifo``  as above          as above    unbounded   as above
+output valid when not empty, input ready       ``sch_fifo``  as above          as above    unbounded   as above
+when not full, from the second clock after
+reset
+encoder and decoder never hold the same        agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+slice row                                                                      yices
+a read passes the interlock only to a row      agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+the encoder does not hold, and a write only                                    yices
+to a row the decoder does not hold
+a write and a read of one row never pass in    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.rows``
+one clock                                                                      yices
+at most 8 write and 8 read bursts              agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+outstanding                                                                    yices                   ``.outstanding``
+bursts of 1 to 16 aligned beats, none          agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent.pages``
+crossing a 4 KB page, on both channels                                         yices
+write beats only after their address, and      agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+``wlast`` on exactly the last beat of each                                     yices                   ``.write_data``
+burst
+read beats for the parser only while a read    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+command is open, each with the tag of the                                      yices                   ``.read_data``
+oldest open command
+a write command's bursts start at its beat     agent         8 slices of       smtbmc      12 clocks   ``formal-sch_fm_agent``
+in its slice, follow each other, carry its                   under 64 beats    bitwuzla                ``.addresses``
+beats and stay within the slice region
+each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
+it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
+entry's kind, slice and row that cover its
+beats in 16-beat steps, and nothing of it is
+offered after its last command
+=============================================  ============  ================  ==========  ==========  ==========================
+
+Every proof of the table passed in the last run of ``make formal``, which
+took about four minutes with four jobs on a loaded machine.
+
+6.3 Assertions in Simulation
+----------------------------
+
+Each proven property is also a concurrent assertion in a bound checker, as
+the following table shows. The checkers are listed in the checker file list,
+so every top-level test runs them. The unit testbenches read their own file
+lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
+with the new checkers bound, as the tests ``sva_fifo_*`` and
+``sva_fm_agent_*``, and one bench each of the mux, parser, ingest, decision,
+output and mode decision loop with the FIFO order checker bound, the mux's
+also with the zero queue checker. In
+simulation the tracker takes every push that finds it free.
+
+==================================  =====================================================
+Proof                               Concurrent assertions
+==================================  =====================================================
+FIFO level, inside, head            ``sch_fifo_order_chk``: ``a_level_shadow``,
+                                    ``a_tracked_inside``, ``a_tracked_head``
+FIFO bounds and progress            ``sch_fifo_chk``: ``a_no_push_full``,
+                                    ``a_no_pop_empty``, ``a_valid_level``, and
+                                    ``sch_fifo_order_chk``: ``a_ready_with_room``
+agent rows                          ``sch_fm_agent_chk``: ``a_rows_disjoint``, and
+                                    ``sch_fm_agent_order_chk``:
+                                    ``a_read_row_not_written``,
+                                    ``a_write_row_not_read``, ``a_one_row_one_side``
+agent outstanding bursts            ``sch_fm_agent_chk``: ``a_writes_open``,
+                                    ``a_reads_open``
+agent pages                         ``sch_fm_agent_chk``: ``a_aw_form``, ``a_ar_form``,
+                                    ``a_aw_page``, ``a_ar_page``
+agent write data                    ``sch_fm_agent_chk``: ``a_w_after_aw``,
+                                    ``a_wlast_place``
+agent read data                     ``sch_fm_agent_order_chk``: ``a_r_after_cmd``,
+                                    ``a_r_tag``
+agent burst addresses               ``sch_fm_agent_order_chk``: ``a_cmd_inside``,
+                                    ``a_first_address``, ``a_second_address``,
+                                    ``a_lengths``, ``a_slice_range``
+zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
+                                    ``a_offered``, ``a_command``, ``a_no_repeat``,
+                                    and ``a_entry_legal`` for the assumption
+==================================  =====================================================
+
+6.4 Limits
+----------
+
+The proofs have the following limits.
+
+* The burst addresses are checked to a bounded depth on a small frame only.
+  In simulation the checker takes the slice region from the configuration
+  one clock after the tracked command is accepted.
+* No bound on the time from a command to its burst is proven.
+* The memory's ``rlast`` is left free, so the number of read beats that
+  answer a command is not proven. The write side, where the agent sets
+  ``wlast``, is proven.
+* The slice-row rule is proven as exclusive ownership of the rows inside
+  the agent. That every decoded frame shows each slice row wholly old or
+  wholly new is left to the top-level tests (section 1.6).
+* The balance FIFOs of the mux are ``sch_fifo`` instances of depth 4 and
+  are covered by the FIFO proof alone. The slot model of the mux and the
+  read windows of the parser have no proof.
+* The zero queue is proven at depths 2 and 4, not at its depth of 32 in the
+  design, whose FIFO is proven on its own at that depth.

@@ -1,6 +1,8 @@
 rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_fifo_chk.sv
+rtl/chk/sch_fifo_track.sv
+rtl/chk/sch_fifo_order_chk.sv
 rtl/chk/sch_dec_out_chk.sv
 rtl/chk/sch_dec_parse_chk.sv
 rtl/chk/sch_dec_parse_step_chk.sv
@@ -18,6 +20,7 @@ rtl/chk/sch_enc_nbr_chk.sv
 rtl/chk/sch_ev_xform_chk.sv
 rtl/chk/sch_ev_bp_chk.sv
 rtl/chk/sch_fm_agent_chk.sv
+rtl/chk/sch_fm_agent_order_chk.sv
 rtl/chk/sch_ingest_blocks_chk.sv
 rtl/chk/sch_ingest_chk.sv
 rtl/chk/sch_ingest_frame_chk.sv
@@ -27,6 +30,7 @@ rtl/chk/sch_mux_chk.sv
 rtl/chk/sch_mux_comb_chk.sv
 rtl/chk/sch_mux_window_chk.sv
 rtl/chk/sch_mux_context_chk.sv
+rtl/chk/sch_mux_zero_order_chk.sv
 rtl/chk/sch_dec_out_bind.sv
 rtl/chk/sch_dec_parse_bind.sv
 rtl/chk/sch_dec_recon_bind.sv
@@ -42,3 +46,6 @@ rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
 rtl/chk/sch_mux_bind.sv
+rtl/chk/sch_fifo_order_bind.sv
+rtl/chk/sch_fm_agent_order_bind.sv
+rtl/chk/sch_mux_zero_order_bind.sv
