@@ -533,10 +533,10 @@ a check, an assertion or its cycle watchdog kills the mutant. A copy whose
 test prints no START line is a build error, and a wall-clock time-out is no
 kill.
 
-A row whose test is ``equiv`` is proved instead. Yosys reads the original
-and the mutated module with their packages, matches the registers and wires
-by name and proves the matched points equal by induction over two clocks.
-An unproven or failed proof counts as a survivor.
+A row whose test is ``equiv`` is proved instead. ``prove.py`` has eqy read
+the original and the mutated module with their packages, and eqy proves each
+partition of the matched points equal by induction over five clocks. An
+unproven or failed proof counts as a survivor.
 
 ``make mutants`` runs the rows of the units that have joined the run, and
 ``run.py --rows`` runs single rows. The states of a row are listed in the
@@ -556,10 +556,8 @@ State                  Meaning
 =====================  ======================================================
 
 A unit joins the run once every row of it is killed, proved or waived. The
-neighbourhood store, the parser's rate control, the reconstruction wavefront
-and the mux context store each have a survivor and stay out. The
-neighbourhood predictor, whose rows are killed or proved equivalent, stays out
-while the store is reworked.
+parser's rate control (M044) and the mux context store (M051) each have a
+survivor that no test has been found to catch and no proof yet, and stay out.
 
 6 Formal Proofs
 ===============
@@ -576,7 +574,7 @@ clock is a reset, and a reset may be applied again at any clock. The memory
 may stall any channel for any time, and is assumed to send a write response
 only for a burst whose last beat it has taken, and read data only while a
 read burst is open. The frame geometry is free and may change at any clock,
-but for the address check of section 5.2.
+but for the address check of section 6.2.
 
 Order is checked with one tracked entry. A free input selects any push, and a
 shadow counter holds the number of entries ahead of the tracked one, which
