@@ -923,49 +923,47 @@ Feedback after the last candidate   at most 11      ``make run-loop_rate``
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 1,004,210 cells, of them 124,326 registers, and
-18.57 mm² with 27 SRAM macros, and it meets 12.5 ns with 0.01 ns to spare.
-The latest path runs from the decision's DPCM flag (``last_dpcm``) into the
-second sample of the DPCM evaluator's step (``step1_rec``). The line 1 step
-of the reconstruction's DPCM wavefront, which missed by 0.35 ns before its
-samples were rebuilt from thresholds (section 8.5), is no longer among the
-four latest paths that the run reports. Before the DPCM evaluator's stage
-select was copied per hypothesis and component, the worst path ran from that
-select and missed by 0.28 to 0.48 ns in two runs. The size of each unit
-comes from a run before that change, which keeps every unit as a module of
-its own (``make synth`` with ``SYNTH_KEEP`` set to
-the fourteen modules of the table), which gives up optimisation across the
-borders. Its figures are listed in
-the following table, and its total differs from the flat run by less than
-one percent.
+synth``. Built flat it has 965,309 cells, of them 112,892 registers, and
+17.96 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.09 ns to spare by
+the layout estimate. The latest path runs from the decision's DPCM flag
+(``last_dpcm``) into the second sample of the DPCM evaluator's step
+(``step1_rec``). The line 1 step of the reconstruction's DPCM wavefront,
+which missed by 0.35 ns before its samples were rebuilt from thresholds
+(section 8.5), and the DPCM evaluator's stage select, which missed by 0.28
+to 0.48 ns before it was copied per hypothesis and component, are no longer
+among the latest paths. Synthesis stops working on a path once it meets the
+clock, so these slacks say little about the margin of a path.
+
+The size of each unit comes from a second run of the same design, ``make
+synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
+table. Keeping every unit as a module of its own gives up optimisation
+across the borders, and the run has 963,880 cells in all, with 993 of them
+at the top, and +0.14 ns of slack.
 
 ==============  =========  ==========  ==========  ======
 Unit            Cells      Registers   Area (mm²)  Macros
 ==============  =========  ==========  ==========  ======
-sch_regs        17,158     3,251       0.28        0
-sch_ingest      19,693     3,876       0.94        4
-sch_enc_nbr     41,340     6,984       1.92        9
-sch_ev_mp       12,162     1,339       0.17        0
-sch_ev_xform    70,581     8,240       0.99        0
-sch_ev_bp       153,714    13,116      1.99        0
-sch_ev_dpcm     104,131    9,247       1.35        0
-sch_decide      82,404     17,156      1.43        0
-sch_ent_enc     12,781     1,621       0.18        0
-sch_mux         106,394    15,382      1.76        1
-sch_fm_agent    9,664      1,627       0.15        0
-sch_dec_parse   144,996    14,091      2.69        6
-sch_dec_recon   155,862    11,441      2.54        4
-sch_dec_out     7,662      1,482       1.18        4
-Total           1,000,216  124,814     18.64       27
+sch_regs        17,465     3,259       0.29        0
+sch_ingest      19,717     3,876       0.94        4
+sch_enc_nbr     41,363     6,984       1.92        9
+sch_ev_mp       14,803     1,959       0.22        0
+sch_ev_xform    73,493     9,064       1.05        0
+sch_ev_bp       167,366    16,193      2.23        0
+sch_ev_dpcm     106,425    9,267       1.37        0
+sch_decide      82,832     17,156      1.43        0
+sch_ent_enc     12,809     1,621       0.18        0
+sch_mux         107,422    15,382      1.76        1
+sch_fm_agent    9,692      1,627       0.15        0
+sch_dec_parse   144,471    14,091      2.69        6
+sch_dec_recon   157,499    11,306      2.52        4
+sch_dec_out     7,530      1,482       1.18        4
+Total           962,887    113,267     17.93       28
 ==============  =========  ==========  ==========  ======
 
-The parser's row comes from a later run, ``make synth`` with ``SYNTH_KEEP``
-set to ``sch_dec_parse`` alone, after its demux contexts moved into the SRAM
-(section 8.3). The same command on the design before that change gave the
-parser 205,967 cells, 30,052 registers, 3.73 mm² and 5 macros. The total
-row is that of the earlier run. The block-prediction evaluator holds two
-copies of its 40-column search window, and the decision two banks of every
-candidate.
+The block-prediction evaluator holds two copies of its 40-column search
+window and a skid register, and the decision two banks of every candidate.
+The parser keeps its demux contexts in one 512x64 SRAM (section 8.3) and its
+fetch context, which is read five columns a clock, in flops.
 
 12.1 Layout of the Units
 ------------------------
