@@ -957,7 +957,7 @@ sch_fm_agent    9,692      1,627       0.15        0
 sch_dec_parse   144,471    14,091      2.69        6
 sch_dec_recon   157,499    11,306      2.52        4
 sch_dec_out     7,530      1,482       1.18        4
-Total           962,887    113,267     17.93       28
+Total           962,887    113,267     17.92       28
 ==============  =========  ==========  ==========  ======
 
 The block-prediction evaluator holds two copies of its 40-column search
