@@ -39,3 +39,5 @@ rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv
 rtl/chk/sch_mux_bind.sv
+rtl/chk/sch_top_cover.sv
+rtl/chk/sch_top_cover_bind.sv
