@@ -100,6 +100,7 @@ TOP_TESTS  ?=
 
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 include dv/model/model.mk
+include dv/coverage.mk
 
 # The reference model's self-test, and the image quality targets measured
 # with it over the image set at full size. Each builds in its own folder.
