@@ -27,49 +27,47 @@ COVERAGE_CXX := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 # Builds and runs
 # =============================================================================
 
-COVERAGE_BUILDS :=
-COVERAGE_RUNS   :=
+COVERAGE_RUNS :=
 
-# $(call cov_build,NAME,FILE_LIST,TOP,PARAMETERS)
-define cov_build
-COVERAGE_BUILDS += $(1)
-$$(COVERAGE_DIR)/obj/$(1)/V$(3): FORCE
-	@mkdir -p $$(COVERAGE_DIR)/obj/$(1)
-	$$(VERILATOR) --binary --timing --assert $$(COVERAGE_FLAGS) $$(COVERAGE_CXX) --build-jobs 1 -Wno-fatal \
-	  -f $(2) --top $(3) $$(addprefix -G,$(4)) -Mdir $$(COVERAGE_DIR)/obj/$(1) \
-	  > $$(COVERAGE_DIR)/obj/$(1).log 2>&1 || { tail -20 $$(COVERAGE_DIR)/obj/$(1).log; exit 1; }
+# Each scenario's build and its first run form one job, so that make starts
+# runs as their builds complete rather than after every build. A run fails
+# the target unless it exits 0 with a PASS line and no FAIL line.
+# $(call cov_build_cmd,BUILD_NAME,FILE_LIST,TOP,PARAMETERS)
+cov_build_cmd = mkdir -p $(COVERAGE_DIR)/obj/$(1) && \
+  $(VERILATOR) --binary --timing --assert $(COVERAGE_FLAGS) $(COVERAGE_CXX) --build-jobs 1 \
+  -Wno-fatal -f $(2) --top $(3) $(addprefix -G,$(4)) -Mdir $(COVERAGE_DIR)/obj/$(1) \
+  > $(COVERAGE_DIR)/obj/$(1).log 2>&1 || { tail -20 $(COVERAGE_DIR)/obj/$(1).log; exit 1; }
+
+# $(call cov_run_cmd,RUN_NAME,BUILD_NAME,TOP,SEED)
+cov_run_cmd = mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs && \
+  { $(COVERAGE_DIR)/obj/$(2)/V$(3) +seed=$(4) \
+  +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).part \
+  > $(COVERAGE_DIR)/logs/$(1).log 2>&1 || { echo "FAIL coverage run $(1)"; exit 1; }; } && \
+  { grep -q '^PASS' $(COVERAGE_DIR)/logs/$(1).log && ! grep -q '^FAIL' $(COVERAGE_DIR)/logs/$(1).log \
+  || { echo "FAIL coverage run $(1): no PASS line"; exit 1; }; } && \
+  mv $(COVERAGE_DIR)/data/$(1).part $(COVERAGE_DIR)/data/$(1).dat
+
+# $(call cov_job,BUILD_NAME,FILE_LIST,TOP,PARAMETERS,SEEDS,PREREQUISITE)
+define cov_job
+COVERAGE_RUNS += $(foreach seed,$(5),$(1).$(seed))
+$$(COVERAGE_DIR)/data/$(1).$(firstword $(5)).dat: $(6)
+	$$(call cov_build_cmd,$(1),$(2),$(3),$(4))
+	$$(call cov_run_cmd,$(1).$(firstword $(5)),$(1),$(3),$(firstword $(5)))
+$(foreach seed,$(wordlist 2,99,$(5)),$$(COVERAGE_DIR)/data/$(1).$(seed).dat: \
+  $$(COVERAGE_DIR)/data/$(1).$(firstword $(5)).dat
+	$$(call cov_run_cmd,$(1).$(seed),$(1),$(3),$(seed))
+)
 endef
 
-# A run fails the target unless it exits 0 with a PASS line and no FAIL line.
-# $(call cov_run,NAME,BUILD_NAME,TOP,SEED[,PREREQUISITE])
-define cov_run
-COVERAGE_RUNS += $(1)
-$$(COVERAGE_DIR)/data/$(1).dat: $$(COVERAGE_DIR)/obj/$(2)/V$(3) $(5)
-	@mkdir -p $$(COVERAGE_DIR)/data $$(COVERAGE_DIR)/logs
-	@rm -f $$@
-	$$(COVERAGE_DIR)/obj/$(2)/V$(3) +seed=$(4) +verilator+coverage+file+$$@.part \
-	  > $$(COVERAGE_DIR)/logs/$(1).log 2>&1 || { echo "FAIL coverage run $(1)"; exit 1; }
-	@grep -q '^PASS' $$(COVERAGE_DIR)/logs/$(1).log && ! grep -q '^FAIL' $$(COVERAGE_DIR)/logs/$(1).log \
-	  || { echo "FAIL coverage run $(1): no PASS line"; exit 1; }
-	@mv $$@.part $$@
-endef
-
-# $(call cov_tb,SCENARIO,BUILD,SEED...)
-# One build per scenario and build of the design, since the scenario is a
-# parameter of the testbench, and one run per seed.
-define cov_tb
-$(call cov_build,tb.$(2).$(1),$(TB_LIST),tb,\
-  $(PARAMETERS_$(2)) TEST=\"$(1)\" IMAGES=\"$(TB_IMAGES)\" MODES=$(TB_MODES))
-$(foreach seed,$(3),$(eval $(call cov_run,tb.$(2).$(1).$(seed),tb.$(2).$(1),tb,$(seed),$(TB_MANIFEST))))
-endef
+# $(call cov_tb,SCENARIO,BUILD,SEEDS)
+# The scenario is a parameter of the testbench, so every scenario is a build
+# of its own, and its seeds share the build.
+cov_tb = $(call cov_job,tb.$(2).$(1),$(TB_LIST),tb,$(PARAMETERS_$(2)) TEST=\"$(1)\" \
+  IMAGES=\"$(TB_IMAGES)\" MODES=$(TB_MODES),$(3),$(TB_MANIFEST))
 
 # $(call cov_unit,NAME,FILE_LIST,TOP,PARAMETERS,SEED)
-define cov_unit
-$(call cov_build,unit.$(1),$(2),$(3),$(4))
-$(call cov_run,unit.$(1).$(5),unit.$(1),$(3),$(5))
-endef
+cov_unit = $(call cov_job,unit.$(1),$(2),$(3),$(4),$(5))
 
-FORCE:
 
 # =============================================================================
 # Top-level scenarios
