@@ -448,39 +448,119 @@ only when the frame has no stall, which is four pixels per clock.
 3 Cover Points
 ==============
 
-The cover points that the tests aim at are listed in the following table.
-The stimulus is built to reach them, but whether each is reached is not yet
-counted, since coverage is measured later in Verilator. The figures printed at
-the end of each test show the most write and read bursts that were open.
+3.1 Counted points
+------------------
 
-===========================================  ==============================
-Cover point                                  Test
-===========================================  ==============================
-every rate and depth                         rate6, rate8, rate10
-1 and 30 slices per row                      slices
-last slice of 8 pixels                       last_slice, slices
-smallest legal slice of every rate           min_slice, cfg_check
-slice wider than the frame, refused          wide_slice
-burst split at a 4 KB boundary               rate10, slices, random
-addresses wrapping at 2^32                   slices
-eight writes or reads open                   throughput_480, gaps
-write and read error of each kind            axi_errors
-each framing fault                           framing
-early SOF inside a line                      framing
-reset during encoder writes and decoder      reset
-reads
-encoder held by FMT_HOLD                     format_change
-slice row written while the decoder runs     partial
-decoder held by DEC_WAIT                     dec_wait
-encoder held by a row the decoder is in       dec_wait
-reset with the decoder inside a frame         dec_reset, dec_reset_left
-parse overrun on corrupted data               corrupt_any
-last slice of 8 pixels at four pixels per     throughput_1912, throughput_72
-clock
-every block mode in the encoder              rate6, rate8, rate10, full_mask
-every block mode in the decoder              decode_full
-block prediction in a build without it       bp_unsupported
-===========================================  ==============================
+Every cover point is a ``cover property`` of the checker ``sch_top_cover``,
+which is bound into ``sch_top`` and watches its ports and a few internal
+events. ``make coverage`` counts the points over its runs and fails when one
+of the points below is absent or was never hit. A frame start is the clock on
+which the first beat of an accepted frame passes the encoder's framing stage,
+and the shadow format set, which then holds the frame's values, is read
+there. The points are listed in the following table.
+
+=============================  =============================  ==============================
+Cover point                    Points                         Test
+=============================  =============================  ==============================
+every rate and depth           ``c_rate6``, ``c_rate8``,      rate6, rate8, rate10
+                               ``c_rate10`` (frame start)
+1 and 30 slices per row        ``c_one_slice_per_row``,       slices
+                               ``c_thirty_slices_per_row``
+last slice of 8 pixels         ``c_last_slice_8``             last_slice, slices
+smallest legal slice of        ``c_smallest_slice_6``,        min_slice, cfg_check
+every rate                     ``c_smallest_slice_8``,
+                               ``c_smallest_slice_10``
+slice wider than the frame,    ``c_wide_slice_refused``       wide_slice
+refused
+burst split at a 4 KB          ``c_split_write``,             rate10, slices, random
+boundary                       ``c_split_read``
+addresses wrapping at 2^32     ``c_wrap_write``,              slices
+                               ``c_wrap_read``
+eight writes or reads open     ``c_eight_writes_open``,       throughput_480, gaps
+                               ``c_eight_reads_open``
+write and read error of each   ``c_write_slverr``,            axi_errors
+kind                           ``c_write_decerr``,
+                               ``c_read_slverr``,
+                               ``c_read_decerr``
+each framing fault             ``c_in_drop``,                 framing
+                               ``c_line_short``,
+                               ``c_line_long``,
+                               ``c_sof_early``
+early SOF inside a line        ``c_sof_early_in_line``        framing
+reset during encoder writes    ``c_reset_writes_open``,       reset
+and decoder reads              ``c_reset_reads_open``
+encoder held by FMT_HOLD       ``c_fmt_hold``                 format_change
+slice row written while the    ``c_partial_write_decoding``   partial
+decoder runs
+decoder held by DEC_WAIT       ``c_dec_wait``                 dec_wait
+encoder held by a row the      ``c_enc_row_held``             dec_wait
+decoder is in
+reset with the decoder         ``c_reset_decoding``           dec_reset, dec_reset_left
+inside a frame
+parse overrun on corrupted     ``c_parse_overrun``            corrupt_any
+data
+last slice of 8 pixels at      ``c_last8_line_in``,           throughput_1912, throughput_72
+four pixels per clock          ``c_last8_line_out``
+every block mode in the        ``c_enc_xform``,               rate6, rate8, rate10, full_mask
+encoder                        ``c_enc_dpcm``, ``c_enc_bp``,
+                               ``c_enc_mid``, ``c_enc_two``
+every block mode in the        ``c_dec_xform``,               decode_full
+decoder                        ``c_dec_dpcm``, ``c_dec_bp``,
+                               ``c_dec_mid``, ``c_dec_two``
+block prediction in a build    ``c_bp_unsupported``           bp_unsupported
+without it
+=============================  =============================  ==============================
+
+A burst split is counted at the second burst of a command that would have
+crossed a 4 KB page. A wrap is an address below ``FM_BASE`` of its direction.
+Open bursts are counted at the ports, from the address handshake to the write
+response or the last read beat, and a reset point is hit when the first clock
+of a reset finds a burst open or ``DEC_BUSY`` set. A line at four pixels per
+clock is one whose beats after the first were each taken on the clock after
+the beat before, in a frame whose last slice is 8 pixels wide. The figures
+printed at the end of each test also show the most write and read bursts that
+were open.
+
+3.2 Line and branch coverage
+----------------------------
+
+``make coverage`` builds the top-level testbench and the unit testbenches
+that run in Verilator with line and branch coverage on and toggle coverage
+off, runs them, merges their data and reports the lines and branches hit for
+every file of ``rtl/``. The checkers, the testbenches and the model are not
+counted. Verilator records a line point for each block of statements, each
+``case`` item and each ``else if`` arm, and a branch point for each of the
+two arms of an ``if`` and of a conditional operator. Continuous assignments
+and the functions of packages carry no point. An ``if`` arm that holds only
+a ``return`` reads zero even when it is taken, which a small example showed,
+so such arms count as missed. A point of a module is hit when any run, build
+or parameter set hit it. The target is 90 % of the line points and 90 % of
+the branch points, and the make target fails below either figure. Exclusions
+are listed with their reasons in ``dv/coverage/exclusions.tsv``. They cover
+functions that run only at elaboration and ``case`` items that Verilator
+folds on a loop constant. An exclusion whose line no longer holds its text,
+or that excludes no point, fails the target.
+
+The scenario is a parameter of the testbench, so every scenario is a build of
+its own and the runs of one scenario differ only by seed. The runs are listed
+in the following table, and every run must pass its own checks.
+
+==============================  ======================================
+Build of the design             Scenarios (seeds)
+==============================  ======================================
+default                         rate8 (171, 104), random (121, 122,
+                                123), slices, min_slice, wide_slice,
+                                gaps, axi_errors, framing, reset,
+                                format_change, partial, dec_wait,
+                                dec_reset, corrupt_any,
+                                throughput_72, decode_full
+no10                            no10
+nobp                            bp_unsupported
+==============================  ======================================
+
+Scenarios without a seed in the table run with the seed of their simulator
+test. The unit testbenches run once each, with the parameters and seeds of
+their Verilator tests.
 
 4 Limits
 ========
