@@ -12,7 +12,7 @@ COVERAGE_REPORT     := dv/coverage/report.py
 VERILATOR_COVERAGE  ?= verilator_coverage
 
 # Toggle coverage stays off. Line coverage in Verilator also records the
-# branch points of if, case and the conditional operator, and user coverage
+# branch points of if and of the conditional operator, and user coverage
 # records every cover property.
 COVERAGE_FLAGS := --coverage-line --coverage-user
 
