@@ -49,3 +49,5 @@ rtl/chk/sch_mux_bind.sv
 rtl/chk/sch_fifo_order_bind.sv
 rtl/chk/sch_fm_agent_order_bind.sv
 rtl/chk/sch_mux_zero_order_bind.sv
+rtl/chk/sch_top_cover.sv
+rtl/chk/sch_top_cover_bind.sv
