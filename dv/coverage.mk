@@ -38,9 +38,9 @@ cov_build_cmd = mkdir -p $(COVERAGE_DIR)/obj/$(1) && \
   -Wno-fatal -f $(2) --top $(3) $(addprefix -G,$(4)) -Mdir $(COVERAGE_DIR)/obj/$(1) \
   > $(COVERAGE_DIR)/obj/$(1).log 2>&1 || { tail -20 $(COVERAGE_DIR)/obj/$(1).log; exit 1; }
 
-# $(call cov_run_cmd,RUN_NAME,BUILD_NAME,TOP,SEED)
+# $(call cov_run_cmd,RUN_NAME,BUILD_NAME,TOP,SEED[,PLUSARGS])
 cov_run_cmd = mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs && \
-  { $(COVERAGE_DIR)/obj/$(2)/V$(3) +seed=$(4) \
+  { $(COVERAGE_DIR)/obj/$(2)/V$(3) +seed=$(4) $(5) \
   +verilator+coverage+file+$(COVERAGE_DIR)/data/$(1).part \
   > $(COVERAGE_DIR)/logs/$(1).log 2>&1 || { echo "FAIL coverage run $(1)"; exit 1; }; } && \
   { grep -q '^PASS' $(COVERAGE_DIR)/logs/$(1).log && ! grep -q '^FAIL' $(COVERAGE_DIR)/logs/$(1).log \
@@ -59,11 +59,24 @@ $(foreach seed,$(wordlist 2,99,$(5)),$$(COVERAGE_DIR)/data/$(1).$(seed).dat: \
 )
 endef
 
+# The testbench takes its scenario from +test=NAME, so one build of it per
+# build of the design serves every scenario and seed.
+# $(call cov_tb_build,BUILD)
+define cov_tb_build
+$$(COVERAGE_DIR)/obj/tb.$(1).done: $$(TB_MANIFEST)
+	$$(call cov_build_cmd,tb.$(1),$$(TB_LIST),tb,$$(PARAMETERS_$(1)) IMAGES=\"$$(TB_IMAGES)\" MODES=$$(TB_MODES))
+	touch $$@
+endef
+
+$(foreach build,default no10 nobp,$(eval $(call cov_tb_build,$(build))))
+
 # $(call cov_tb,SCENARIO,BUILD,SEEDS)
-# The scenario is a parameter of the testbench, so every scenario is a build
-# of its own, and its seeds share the build.
-cov_tb = $(call cov_job,tb.$(2).$(1),$(TB_LIST),tb,$(PARAMETERS_$(2)) TEST=\"$(1)\" \
-  IMAGES=\"$(TB_IMAGES)\" MODES=$(TB_MODES),$(3),$(TB_MANIFEST))
+define cov_tb
+COVERAGE_RUNS += $(foreach seed,$(3),tb.$(2).$(1).$(seed))
+$(foreach seed,$(3),$$(COVERAGE_DIR)/data/tb.$(2).$(1).$(seed).dat: $$(COVERAGE_DIR)/obj/tb.$(2).done
+	$$(call cov_run_cmd,tb.$(2).$(1).$(seed),tb.$(2),tb,$(seed),+test=$(1))
+)
+endef
 
 # $(call cov_unit,NAME,FILE_LIST,TOP,PARAMETERS,SEED)
 cov_unit = $(call cov_job,unit.$(1),$(2),$(3),$(4),$(5))
@@ -124,7 +137,7 @@ coverage-data: $(COVERAGE_DATA)
 
 # Old data is removed first, so every figure comes from this call's runs.
 coverage: check-configs
-	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs
+	rm -rf $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs $(COVERAGE_DIR)/obj/tb.*.done
 	$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) coverage-data
 	$(VERILATOR_COVERAGE) --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
 	$(PYTHON) $(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat \

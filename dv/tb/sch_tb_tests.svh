@@ -1607,7 +1607,7 @@ task automatic run_test();
   tb_panel_timing(4, 16, 0);
   tb_axi_timing(40, 0, 0, 0, 0);
   cycle_limit = 3_000_000;
-  case (TEST)
+  case (test_name)
     "regs": test_regs();
     "cfg_check": test_cfg_check();
     "rate6": test_rate(6);
@@ -1650,7 +1650,7 @@ task automatic run_test();
     "corrupt_any": test_corrupt(1'b1);
     "no10": test_no10();
     "random": test_random();
-    default: tb_fail($sformatf("unknown test %s", TEST));
+    default: tb_fail($sformatf("unknown test %s", test_name));
   endcase
   waiting_for = "the last checks";
   wait_cycles(50);

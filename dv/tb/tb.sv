@@ -486,15 +486,19 @@ module tb #(
   // Test end
   // ===========================================================================
 
+  // A run can name its scenario with +test=NAME, so that one build of the
+  // testbench serves every scenario.
+  string test_name = TEST;
+
   task automatic finish_test();
     int errors;
     errors = tb_report();
     if (errors == 0) begin
-      $display("PASS tb %s: %0d cycles", TEST, cycle);
+      $display("PASS tb %s: %0d cycles", test_name, cycle);
       $finish;
     end else begin
-      $display("FAIL tb %s: %0d errors", TEST, errors);
-      $fatal(1, "test %s failed", TEST);
+      $display("FAIL tb %s: %0d errors", test_name, errors);
+      $fatal(1, "test %s failed", test_name);
     end
   endtask
 
@@ -504,10 +508,11 @@ module tb #(
     int seed;
     seed = 1;
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", test_name));
     tb_start(seed, SCH_HAS_10BIT, SCH_HAS_BP, IMAGES);
     tb_set_mode_mask(MODES);
-    $display("START tb %s: seed %0d, SCH_HAS_10BIT %0d, SCH_HAS_BP %0d, modes 0x%02h", TEST, seed,
-             SCH_HAS_10BIT, SCH_HAS_BP, MODES);
+    $display("START tb %s: seed %0d, SCH_HAS_10BIT %0d, SCH_HAS_BP %0d, modes 0x%02h", test_name,
+             seed, SCH_HAS_10BIT, SCH_HAS_BP, MODES);
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     tb_reset_models();
