@@ -541,9 +541,9 @@ functions that run only at elaboration and ``case`` items that Verilator
 folds on a loop constant. An exclusion whose line no longer holds its text,
 or that excludes no point, fails the target.
 
-The scenario is a parameter of the testbench, so every scenario is a build of
-its own and the runs of one scenario differ only by seed. The runs are listed
-in the following table, and every run must pass its own checks.
+The testbench is built once for each build of the design, and each run names
+its scenario with ``+test=NAME`` and its seed with ``+seed=N``. The runs are
+listed in the following table, and every run must pass its own checks.
 
 ==============================  ======================================
 Build of the design             Scenarios (seeds)
