@@ -64,24 +64,24 @@ module sch_mux_comb
   // Window banks
   // ===========================================================================
 
-  bank_mode_e                               mode           [Banks];
-  logic                                     current;
-  logic       [   Banks-1:0]                bank_open;
-  logic       [   Banks-1:0][ SubCount-1:0] bank_write;
-  logic       [   Banks-1:0][ SubCount-1:0] bank_below;
-  logic       [   Banks-1:0][ SubCount-1:0] bank_above;
-  logic       [   Banks-1:0]                bank_zero;
-  logic       [   Banks-1:0]                bank_advance;
-  logic       [   Banks-1:0][ MemDataW-1:0] bank_data;
-  logic       [   Banks-1:0][ MemStrbW-1:0] bank_strb;
-  logic       [   Banks-1:0][ BeatOffW-1:0] bank_head;
-  logic       [   Banks-1:0][LinePartW-1:0] bank_part;
-  logic       [   Banks-1:0]                bank_full;
-  logic       [   Banks-1:0]                bank_top_valid;
-  logic       [   Banks-1:0][    SlotW-1:0] bank_top;
-  logic       [SubCount-1:0][    SlotW-1:0] port_slot;
-  logic       [SubCount-1:0][    WordW-1:0] port_word;
-  logic       [SubCount-1:0]                place;
+  bank_mode_e                                              mode           [Banks];
+  logic                                                    current;
+  logic       [   Banks-1:0]                               bank_open;
+  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_write;
+  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_below;
+  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_above;
+  logic       [   Banks-1:0]                               bank_zero;
+  logic       [   Banks-1:0]                               bank_advance;
+  logic       [   Banks-1:0][ MemDataW-1:0]                bank_data;
+  logic       [   Banks-1:0][ MemStrbW-1:0]                bank_strb;
+  logic       [   Banks-1:0][ BeatOffW-1:0]                bank_head;
+  logic       [   Banks-1:0][LinePartW-1:0]                bank_part;
+  logic       [   Banks-1:0]                               bank_full;
+  logic       [   Banks-1:0]                               bank_top_valid;
+  logic       [   Banks-1:0][    SlotW-1:0]                bank_top;
+  logic       [SubCount-1:0][PortWords-1:0][    SlotW-1:0] port_slot;
+  logic       [SubCount-1:0][PortWords-1:0][    WordW-1:0] port_word;
+  logic       [SubCount-1:0][PortWords-1:0]                place;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     assign bank_write[b] = (current == 1'(b)) ? place : '0;
@@ -119,12 +119,14 @@ module sch_mux_comb
   logic [SubCount-1:0]                  done;
   logic [SubCount-1:0][QueueCountW-1:0] part;
   logic [SubCount-1:0]                  pending;
-  logic [SubCount-1:0]                  has_word;
-  logic [SubCount-1:0]                  below;
-  logic [SubCount-1:0]                  above;
+  logic [SubCount-1:0][  PortWords-1:0] has_word;
+  logic [SubCount-1:0][  PortWords-1:0] below;
+  logic [SubCount-1:0][  PortWords-1:0] above;
+  logic [SubCount-1:0]                  first_above;
   logic [SubCount-1:0]                  short_want;
   logic [SubCount-1:0]                  short_grant;
   logic [SubCount-1:0]                  moved;
+  logic [SubCount-1:0]                  moved_two;
   logic                                 short_valid;
   logic                                 short_clear;
   logic                                 open_now;
@@ -134,20 +136,35 @@ module sch_mux_comb
   assign below   = bank_below[current];
   assign above   = bank_above[current];
 
+  // The first word of a port is the entry's word at part, the second the one
+  // after it. The second is placed only beside the first.
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      pending[p]   = running && word_valid[p] && !done[p];
-      has_word[p]  = pending[p] && part[p] < word_count[p];
-      port_slot[p] = word_slot[p][0];
-      port_word[p] = word_data[p][0];
-      for (int k = 1; k < CompQueueDepth; k++) begin
-        if (part[p] == QueueCountW'(k)) begin
-          port_slot[p] = word_slot[p][k];
-          port_word[p] = word_data[p][k];
+      pending[p] = running && word_valid[p] && !done[p];
+      for (int w = 0; w < PortWords; w++) begin
+        logic [QueueCountW:0] index;
+        index = {1'b0, part[p]} + (QueueCountW + 1)'(w);
+        has_word[p][w] = pending[p] && index < {1'b0, word_count[p]};
+        port_slot[p][w] = word_slot[p][0];
+        port_word[p][w] = word_data[p][0];
+        for (int k = 1; k < CompQueueDepth; k++) begin
+          if (index == (QueueCountW + 1)'(k)) begin
+            port_slot[p][w] = word_slot[p][k];
+            port_word[p][w] = word_data[p][k];
+          end
         end
       end
-      place[p]      = has_word[p] && !below[p] && !above[p];
-      short_want[p] = has_word[p] && below[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < SubCount; p++) begin
+      place[p][0] = has_word[p][0] && !below[p][0] && !above[p][0];
+      for (int w = 1; w < PortWords; w++) begin
+        place[p][w] = place[p][w-1] && has_word[p][w] && !below[p][w] && !above[p][w];
+      end
+      first_above[p] = has_word[p][0] && above[p][0];
+      short_want[p]  = has_word[p][0] && below[p][0];
     end
   end
 
@@ -163,9 +180,15 @@ module sch_mux_comb
 
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      moved[p] = place[p] || short_grant[p];
+      logic [QueueCountW:0] after_one;
+      logic [QueueCountW:0] after_two;
+      after_one = {1'b0, part[p]} + 1'b1;
+      after_two = {1'b0, part[p]} + 2'd2;
+      moved[p] = place[p][0] || short_grant[p];
+      moved_two[p] = place[p][1];
       word_ready[p] = pending[p] && (word_count[p] == '0 ||
-                                     (moved[p] && part[p] + 1'b1 == word_count[p]));
+          (moved_two[p] ? after_two == {1'b0, word_count[p]} :
+                          moved[p] && after_one == {1'b0, word_count[p]}));
     end
   end
 
@@ -178,6 +201,8 @@ module sch_mux_comb
         if (word_ready[p]) begin
           part[p] <= '0;
           done[p] <= word_last[p];
+        end else if (moved_two[p]) begin
+          part[p] <= part[p] + 2'd2;
         end else if (moved[p]) begin
           part[p] <= part[p] + 1'b1;
         end
@@ -286,7 +311,7 @@ module sch_mux_comb
 
   assign flush_pending = mode[flush_bank] == BankFlush && flush_has &&
       bank_head[flush_bank] <= flush_end;
-  assign run_pending = running && (bank_full[current] || |(has_word & above));
+  assign run_pending = running && (bank_full[current] || |first_above);
 
   assign flush_span = flush_end - bank_head[flush_bank];
   assign flush_beats = (flush_span >= BeatOffW'(BurstBeats - 1)) ? BurstCountW'(BurstBeats) :
@@ -442,8 +467,8 @@ module sch_mux_comb
   always_ff @(posedge clk) begin
     for (int p = 0; p < SubCount; p++) begin
       if (short_grant[p]) begin
-        short_slot  <= port_slot[p];
-        short_word  <= port_word[p];
+        short_slot  <= port_slot[p][0];
+        short_word  <= port_word[p][0];
         short_slice <= run_slice;
         short_row   <= run_row;
       end

@@ -26,6 +26,10 @@ package sch_mux_pkg;
   localparam int CompQueueDepth = (GroupMaxBits + WordW - 1) / WordW + 1;
   localparam int QueueCountW = 2;
 
+  // A component step completes up to two words, so every port of the write
+  // combiner places two words a clock to keep up with one step a clock.
+  localparam int PortWords = 2;
+
   localparam int FillW = 8;
   localparam int PartialW = WordW - 1;
   localparam int PartialCountW = 6;

@@ -8,25 +8,25 @@ module sch_mux_window
 #(
     parameter int LINES = 8
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic                                          open,
-    input  logic [                  SlotW-1:0]            open_slot,
-    input  logic [               SubCount-1:0]            port_write,
-    input  logic [               SubCount-1:0][SlotW-1:0] port_slot,
-    input  logic [               SubCount-1:0][WordW-1:0] port_word,
-    output logic [               SubCount-1:0]            port_below,
-    output logic [               SubCount-1:0]            port_above,
-    input  logic                                          zero_mark,
-    input  logic [$clog2(LINES)+LineSlotW-1:0]            zero_index,
-    input  logic                                          advance,
-    output logic [               MemDataW-1:0]            head_data,
-    output logic [               MemStrbW-1:0]            head_strb,
-    output logic [               BeatOffW-1:0]            head_beat,
-    output logic [              LinePartW-1:0]            head_part,
-    output logic                                          run_full,
-    output logic                                          top_valid,
-    output logic [                  SlotW-1:0]            top_slot
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    input  logic                                                         open,
+    input  logic [                  SlotW-1:0]                           open_slot,
+    input  logic [               SubCount-1:0][PortWords-1:0]            port_write,
+    input  logic [               SubCount-1:0][PortWords-1:0][SlotW-1:0] port_slot,
+    input  logic [               SubCount-1:0][PortWords-1:0][WordW-1:0] port_word,
+    output logic [               SubCount-1:0][PortWords-1:0]            port_below,
+    output logic [               SubCount-1:0][PortWords-1:0]            port_above,
+    input  logic                                                         zero_mark,
+    input  logic [$clog2(LINES)+LineSlotW-1:0]                           zero_index,
+    input  logic                                                         advance,
+    output logic [               MemDataW-1:0]                           head_data,
+    output logic [               MemStrbW-1:0]                           head_strb,
+    output logic [               BeatOffW-1:0]                           head_beat,
+    output logic [              LinePartW-1:0]                           head_part,
+    output logic                                                         run_full,
+    output logic                                                         top_valid,
+    output logic [                  SlotW-1:0]                           top_slot
 );
 
   localparam int WindowSlots = LINES * SlotsPerLine;
@@ -66,22 +66,25 @@ module sch_mux_window
   // never writes the line that is being cleared.
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      logic [LineW-1:0] line;
-      logic [LinePartW-1:0] part;
-      logic [LineW-1:0] ahead;
-      line = slot_line(port_slot[p]);
-      part = slot_first_part(port_slot[p][LineSlotW-1:0]);
-      ahead = line - base_line;
-      port_below[p] = line < next_line || (line == next_line && part < next_part);
-      port_above[p] = !port_below[p] && ahead >= LineW'(LINES);
+      for (int w = 0; w < PortWords; w++) begin
+        logic [LineW-1:0] line;
+        logic [LinePartW-1:0] part;
+        logic [LineW-1:0] ahead;
+        line = slot_line(port_slot[p][w]);
+        part = slot_first_part(port_slot[p][w][LineSlotW-1:0]);
+        ahead = line - base_line;
+        port_below[p][w] = line < next_line || (line == next_line && part < next_part);
+        port_above[p][w] = !port_below[p][w] && ahead >= LineW'(LINES);
+      end
     end
   end
 
-
   always_ff @(posedge clk) begin
     for (int p = 0; p < SubCount; p++) begin
-      if (port_write[p]) begin
-        store[port_slot[p][IndexW+LineSlotW-1:0]] <= port_word[p];
+      for (int w = 0; w < PortWords; w++) begin
+        if (port_write[p][w]) begin
+          store[port_slot[p][w][IndexW+LineSlotW-1:0]] <= port_word[p][w];
+        end
       end
     end
     if (zero_mark) begin
@@ -104,8 +107,10 @@ module sch_mux_window
       head_part <= slot_first_part(open_slot[LineSlotW-1:0]);
     end else begin
       for (int p = 0; p < SubCount; p++) begin
-        if (port_write[p]) begin
-          filled[port_slot[p][IndexW+LineSlotW-1:0]] <= 1'b1;
+        for (int w = 0; w < PortWords; w++) begin
+          if (port_write[p][w]) begin
+            filled[port_slot[p][w][IndexW+LineSlotW-1:0]] <= 1'b1;
+          end
         end
       end
       if (zero_mark) begin
@@ -128,6 +133,20 @@ module sch_mux_window
   // ===========================================================================
 
   logic [SlotW-1:0] highest;
+  logic [SubCount-1:0][SlotW-1:0] port_top;
+
+  // A port writes its second word only with its first, at a higher slot, so
+  // only one candidate per port enters the comparison chain.
+  always_comb begin
+    for (int p = 0; p < SubCount; p++) begin
+      port_top[p] = port_slot[p][0];
+      for (int w = 1; w < PortWords; w++) begin
+        if (port_write[p][w]) begin
+          port_top[p] = port_slot[p][w];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || open) begin
@@ -144,9 +163,9 @@ module sch_mux_window
     seen    = top_valid;
     highest = top_slot;
     for (int p = 0; p < SubCount; p++) begin
-      if (port_write[p] && (!seen || port_slot[p] > highest)) begin
+      if (port_write[p][0] && (!seen || port_top[p] > highest)) begin
         seen    = 1'b1;
-        highest = port_slot[p];
+        highest = port_top[p];
       end
     end
   end

@@ -8,36 +8,55 @@ module sch_mux_window_chk
 #(
     parameter int LINES = 8
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     open,
-    input logic                                     advance,
-    input logic                                     zero_mark,
-    input logic [          SubCount-1:0]            port_write,
-    input logic [          SubCount-1:0][SlotW-1:0] port_slot,
-    input logic [          SubCount-1:0]            port_below,
-    input logic [          SubCount-1:0]            port_above,
-    input logic [LINES*SlotsPerLine-1:0]            filled
+    input logic                                                    clk,
+    input logic                                                    rst_n,
+    input logic                                                    open,
+    input logic                                                    advance,
+    input logic                                                    zero_mark,
+    input logic [          SubCount-1:0][PortWords-1:0]            port_write,
+    input logic [          SubCount-1:0][PortWords-1:0][SlotW-1:0] port_slot,
+    input logic [          SubCount-1:0][PortWords-1:0]            port_below,
+    input logic [          SubCount-1:0][PortWords-1:0]            port_above,
+    input logic [LINES*SlotsPerLine-1:0]                           filled
 );
 
   localparam int IndexW = $clog2(LINES * SlotsPerLine);
 
+  localparam int Ports = SubCount * PortWords;
+
+  logic [Ports-1:0]            flat_write;
+  logic [Ports-1:0][SlotW-1:0] flat_slot;
+
+  assign flat_write = port_write;
+  assign flat_slot  = port_slot;
+
   for (genvar p = 0; p < SubCount; p++) begin : g_port
-    a_write_inside :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_write[p] |-> !port_below[p] && !port_above[p])
-    else $error("%m: port %0d writes outside the window", p);
+    for (genvar w = 0; w < PortWords; w++) begin : g_word
+      a_write_inside :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_write[p][w] |-> !port_below[p][w] && !port_above[p][w])
+      else $error("%m: port %0d word %0d writes outside the window", p, w);
 
-    a_write_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_write[p] |-> !filled[port_slot[p][IndexW-1:0]])
-    else $error("%m: port %0d writes slot %0d twice", p, port_slot[p]);
+      a_write_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_write[p][w] |-> !filled[port_slot[p][w][IndexW-1:0]])
+      else $error("%m: port %0d word %0d writes slot %0d twice", p, w, port_slot[p][w]);
+    end
 
-    for (genvar q = p + 1; q < SubCount; q++) begin : g_other
+    for (genvar w = 1; w < PortWords; w++) begin : g_later
+      a_word_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_write[p][w] |-> port_write[p][w-1] && port_slot[p][w] > port_slot[p][w-1])
+      else $error("%m: port %0d writes word %0d without the one below it", p, w);
+    end
+  end
+
+  for (genvar i = 0; i < Ports; i++) begin : g_flat
+    for (genvar j = i + 1; j < Ports; j++) begin : g_other
       a_ports_apart :
       assert property (@(posedge clk) disable iff (!rst_n)
-          port_write[p] && port_write[q] |-> port_slot[p] != port_slot[q])
-      else $error("%m: ports %0d and %0d write one slot", p, q);
+          flat_write[i] && flat_write[j] |-> flat_slot[i] != flat_slot[j])
+      else $error("%m: writes %0d and %0d go to one slot", i, j);
     end
   end
 
