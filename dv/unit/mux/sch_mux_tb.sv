@@ -9,8 +9,8 @@ module sch_mux_tb
     parameter int SCENARIO      = 0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter int FRAMES        = 4,
-    parameter int BALANCE_DEPTH = 4,
-    parameter int SEGMENT_DEPTH = 4,
+    parameter int BALANCE_DEPTH = 16,
+    parameter int SEGMENT_DEPTH = 8,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2
 );
 
@@ -27,6 +27,7 @@ module sch_mux_tb
   localparam int ScenarioRows = 10;
   localparam int ScenarioContext = 11;
   localparam int ScenarioContextReset = 12;
+  localparam int ScenarioChroma = 13;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -231,6 +232,16 @@ module sch_mux_tb
         last_w = 8 * $urandom_range(8, 1);
         sr = $urandom_range(2, 1);
       end
+      ScenarioChroma: begin
+        // wide slices whose early blocks put the largest chunk into Co
+        depth = 10;
+        bpp = 10;
+        slice_w = 960;
+        slice_h = 2;
+        spr = 2;
+        last_w = 960;
+        sr = 2;
+      end
       ScenarioOverrun: begin
         slice_w = 64 + 8 * $urandom_range(4);
         slice_h = 2;
@@ -266,6 +277,10 @@ module sch_mux_tb
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileSkewed] = 8;
         mix.weight[ProfileSparse] = 1;
+      end
+      ScenarioChroma: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileChroma] = 1;
       end
       ScenarioOverrun: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
@@ -355,6 +370,7 @@ module sch_mux_tb
   int empty_beats = 0;
   int step_stalls = 0;
   int steps_taken = 0;
+  int heavy_steps = 0;
   real worst_rate = 0.0;
 
   function automatic void start_checking();
@@ -566,7 +582,8 @@ module sch_mux_tb
 
   function automatic void new_phase();
     if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
-        SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset) begin
+        SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset ||
+        SCENARIO == ScenarioChroma) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -738,6 +755,7 @@ module sch_mux_tb
     agent_track();
     if (step_if.valid && step_if.ready) begin
       progress = 1'b1;
+      if (int'(step_if.len[1]) == frames[drive_frame].geo.group_limit) heavy_steps++;
       if (frame_start_cycle < 0) frame_start_cycle = int'(cycle);
     end
     if (step_if.valid && !step_if.ready && cmd_percent == 100 && w_percent == 100) begin
@@ -972,6 +990,13 @@ module sch_mux_tb
       fail("no reset came during a context write-back or load");
     end
 
+    // Co completes nearly two words a step here, and a step must still be
+    // taken every clock while the write port is ready.
+    if (SCENARIO == ScenarioChroma) begin
+      $display("steps with the largest Co chunk: %0d", heavy_steps);
+      if (heavy_steps < steps_taken / 4) fail("too few steps with the largest Co chunk");
+      if (step_stalls != 0) fail($sformatf("%0d cycles with a step held", step_stalls));
+    end
     if (SCENARIO == ScenarioSkew && forced_bursts == 0) begin
       fail("the skewed scenario forced no window burst");
     end

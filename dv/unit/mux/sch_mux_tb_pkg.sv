@@ -110,6 +110,7 @@ package sch_mux_tb_pkg;
     ProfileSparse,
     ProfileSkewed,
     ProfileUniform,
+    ProfileChroma,
     ProfileCount
   } profile_e;
 
@@ -193,6 +194,13 @@ package sch_mux_tb_pkg;
           end
           ProfileUniform: begin
             for (int k = 1; k < 13; k++) lengths[k] = $urandom_range(geo.group_limit, 0);
+          end
+          ProfileChroma: begin
+            for (int g = 0; g < 4; g++) begin
+              lengths[1+3*g] = $urandom_range(16, 8);
+              lengths[2+3*g] = geo.group_limit;
+              lengths[3+3*g] = $urandom_range(16, 8);
+            end
           end
           default: begin
             int average = (allowance - coded_bits) / (count - n);
