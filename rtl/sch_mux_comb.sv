@@ -81,10 +81,10 @@ module sch_mux_comb
   logic       [   Banks-1:0][    SlotW-1:0]                bank_top;
   logic       [SubCount-1:0][PortWords-1:0][    SlotW-1:0] port_slot;
   logic       [SubCount-1:0][PortWords-1:0][    WordW-1:0] port_word;
-  logic       [SubCount-1:0][PortWords-1:0]                place;
+  logic       [SubCount-1:0][PortWords-1:0]                port_place;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign bank_write[b] = (current == 1'(b)) ? place : '0;
+    assign bank_write[b] = (current == 1'(b)) ? port_place : '0;
 
     sch_mux_window #(
         .LINES(WINDOW_LINES)
@@ -119,10 +119,14 @@ module sch_mux_comb
   logic [SubCount-1:0]                  done;
   logic [SubCount-1:0][QueueCountW-1:0] part;
   logic [SubCount-1:0]                  pending;
-  logic [SubCount-1:0][  PortWords-1:0] has_word;
-  logic [SubCount-1:0][  PortWords-1:0] below;
-  logic [SubCount-1:0][  PortWords-1:0] above;
-  logic [SubCount-1:0]                  first_above;
+  logic [SubCount-1:0]                  has_word;
+  logic [SubCount-1:0]                  below;
+  logic [SubCount-1:0]                  above;
+  logic [SubCount-1:0]                  place;
+  logic [SubCount-1:0]                  has_second;
+  logic [SubCount-1:0]                  below_second;
+  logic [SubCount-1:0]                  above_second;
+  logic [SubCount-1:0]                  place_second;
   logic [SubCount-1:0]                  short_want;
   logic [SubCount-1:0]                  short_grant;
   logic [SubCount-1:0]                  moved;
@@ -133,18 +137,17 @@ module sch_mux_comb
   logic                                 close_now;
 
   assign running = mode[current] == BankRun;
-  assign below   = bank_below[current];
-  assign above   = bank_above[current];
 
   // The first word of a port is the entry's word at part, the second the one
   // after it. The second is placed only beside the first.
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      pending[p] = running && word_valid[p] && !done[p];
+      pending[p]    = running && word_valid[p] && !done[p];
+      has_word[p]   = pending[p] && {1'b0, part[p]} < {1'b0, word_count[p]};
+      has_second[p] = pending[p] && {1'b0, part[p]} + 1'b1 < {1'b0, word_count[p]};
       for (int w = 0; w < PortWords; w++) begin
         logic [QueueCountW:0] index;
         index = {1'b0, part[p]} + (QueueCountW + 1)'(w);
-        has_word[p][w] = pending[p] && index < {1'b0, word_count[p]};
         port_slot[p][w] = word_slot[p][0];
         port_word[p][w] = word_data[p][0];
         for (int k = 1; k < CompQueueDepth; k++) begin
@@ -159,12 +162,14 @@ module sch_mux_comb
 
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      place[p][0] = has_word[p][0] && !below[p][0] && !above[p][0];
-      for (int w = 1; w < PortWords; w++) begin
-        place[p][w] = place[p][w-1] && has_word[p][w] && !below[p][w] && !above[p][w];
-      end
-      first_above[p] = has_word[p][0] && above[p][0];
-      short_want[p]  = has_word[p][0] && below[p][0];
+      below[p] = bank_below[current][p][0];
+      above[p] = bank_above[current][p][0];
+      below_second[p] = bank_below[current][p][1];
+      above_second[p] = bank_above[current][p][1];
+      place[p] = has_word[p] && !below[p] && !above[p];
+      short_want[p] = has_word[p] && below[p];
+      place_second[p] = place[p] && has_second[p] && !below_second[p] && !above_second[p];
+      port_place[p] = {place_second[p], place[p]};
     end
   end
 
@@ -184,8 +189,8 @@ module sch_mux_comb
       logic [QueueCountW:0] after_two;
       after_one = {1'b0, part[p]} + 1'b1;
       after_two = {1'b0, part[p]} + 2'd2;
-      moved[p] = place[p][0] || short_grant[p];
-      moved_two[p] = place[p][1];
+      moved[p] = place[p] || short_grant[p];
+      moved_two[p] = place_second[p];
       word_ready[p] = pending[p] && (word_count[p] == '0 ||
           (moved_two[p] ? after_two == {1'b0, word_count[p]} :
                           moved[p] && after_one == {1'b0, word_count[p]}));
@@ -311,7 +316,7 @@ module sch_mux_comb
 
   assign flush_pending = mode[flush_bank] == BankFlush && flush_has &&
       bank_head[flush_bank] <= flush_end;
-  assign run_pending = running && (bank_full[current] || |first_above);
+  assign run_pending = running && (bank_full[current] || |(has_word & above));
 
   assign flush_span = flush_end - bank_head[flush_bank];
   assign flush_beats = (flush_span >= BeatOffW'(BurstBeats - 1)) ? BurstCountW'(BurstBeats) :

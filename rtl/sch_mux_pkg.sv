@@ -27,7 +27,8 @@ package sch_mux_pkg;
   localparam int QueueCountW = 2;
 
   // A component step completes up to two words, so every port of the write
-  // combiner places two words a clock to keep up with one step a clock.
+  // combiner places two words a clock to keep up with one step a clock. The
+  // combiner is written for exactly two.
   localparam int PortWords = 2;
 
   localparam int FillW = 8;
