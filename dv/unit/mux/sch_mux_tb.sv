@@ -28,6 +28,7 @@ module sch_mux_tb
   localparam int ScenarioContext = 11;
   localparam int ScenarioContextReset = 12;
   localparam int ScenarioChroma = 13;
+  localparam int ScenarioChromaShort = 14;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -232,7 +233,7 @@ module sch_mux_tb
         last_w = 8 * $urandom_range(8, 1);
         sr = $urandom_range(2, 1);
       end
-      ScenarioChroma: begin
+      ScenarioChroma, ScenarioChromaShort: begin
         // wide slices whose early blocks put the largest chunk into Co
         depth = 10;
         bpp = 10;
@@ -282,6 +283,10 @@ module sch_mux_tb
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileChroma] = 1;
       end
+      ScenarioChromaShort: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileChromaShort] = 1;
+      end
       ScenarioOverrun: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileUniform] = 1;
@@ -300,6 +305,8 @@ module sch_mux_tb
         mix.weight[ProfileSparse] = $urandom_range(3);
         mix.weight[ProfileSkewed] = $urandom_range(3);
         mix.weight[ProfileUniform] = $urandom_range(2);
+        mix.weight[ProfileChroma] = $urandom_range(1);
+        mix.weight[ProfileChromaShort] = $urandom_range(1);
         mix.spend = 0.6 + real'($urandom_range(60)) / 100.0;
       end
     endcase
@@ -583,7 +590,7 @@ module sch_mux_tb
   function automatic void new_phase();
     if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
         SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset ||
-        SCENARIO == ScenarioChroma) begin
+        SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -992,7 +999,7 @@ module sch_mux_tb
 
     // Co completes nearly two words a step here, and a step must still be
     // taken every clock while the write port is ready.
-    if (SCENARIO == ScenarioChroma) begin
+    if (SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
       $display("steps with the largest Co chunk: %0d", heavy_steps);
       if (heavy_steps < steps_taken / 4) fail("too few steps with the largest Co chunk");
       if (step_stalls != 0) fail($sformatf("%0d cycles with a step held", step_stalls));

@@ -111,6 +111,7 @@ package sch_mux_tb_pkg;
     ProfileSkewed,
     ProfileUniform,
     ProfileChroma,
+    ProfileChromaShort,
     ProfileCount
   } profile_e;
 
@@ -195,8 +196,8 @@ package sch_mux_tb_pkg;
           ProfileUniform: begin
             for (int k = 1; k < 13; k++) lengths[k] = $urandom_range(geo.group_limit, 0);
           end
-          ProfileChroma: begin
-            lengths[0] = HeaderMax;
+          ProfileChroma, ProfileChromaShort: begin
+            if (profile == ProfileChroma) lengths[0] = HeaderMax;
             for (int g = 0; g < 4; g++) begin
               lengths[1+3*g] = $urandom_range(16, 8);
               lengths[2+3*g] = geo.group_limit;
