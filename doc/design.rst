@@ -178,7 +178,7 @@ of four pixels per clock from its ring.
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
 the AXI ready signals. It then fills the mux output queues (two commands and
-eight beats), the balance and segment FIFOs (four entries), the step
+eight beats), the balance and segment FIFOs (sixteen and eight entries), the step
 register, the coder, the decision and the evaluator, and reaches the block
 queue of the ingest (three entries). The block reader stops, the ring fills
 and ``s_axis_tready`` falls.
@@ -368,12 +368,21 @@ SRAM word              64 bits, address ``{slice column, word}``
 
 A step fires only when its context is in a bank and each of the four balance
 FIFOs and the segment FIFO has room. It pushes the words each substream
-completed, with their slot numbers, into that substream's balance FIFO (four
-entries). A segment start
-pushes a record with the restart slot, which is the lower of the next slot
+completed, with their slot numbers, into that substream's balance FIFO
+(sixteen entries). A segment start pushes a record into the segment FIFO
+(eight entries) with the restart slot, which is the lower of the next slot
 and the oldest waiting component slot, and a segment end pushes one with the
 next slot. The FIFOs let the substreams run unevenly against the write
 combiner.
+
+A step completes at most two words of a component, because a chunk is at
+most 88 bits, so each port of the combiner drains two words a clock. The
+depths cover the slice order. The segment of a narrow last slice cannot close
+until the bank of the slice before it has flushed, and the steps of the next
+segment wait in the FIFOs meanwhile. With four-entry FIFOs and one word a
+clock, a run of Co-heavy blocks at the cost cap held the coder for up to
+12,423 clocks of a 1920x1080 frame of 1912-pixel slices
+(``tb_throughput_1912``).
 
 7.4 Line windows
 ----------------
@@ -381,7 +390,8 @@ combiner.
 The write combiner has two banks, each a window of eight lines. A line holds
 eight slots, which fill exactly three beats, and slot ``j`` starts at byte
 ``6j`` of its line. A segment opens the idle bank at its restart slot, and
-the four ports place one word each per clock by slot number. The bank sends a
+the four ports place up to two words each per clock by slot number, the
+second only beside the first. The bank sends a
 16-beat burst once 16 beats from its head are filled, and sends the rest of
 the head line when a word lies beyond the window. Unfilled slots go out as
 zeros under low strobes. At segment end the bank flushes up to the highest

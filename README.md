@@ -60,18 +60,22 @@ RTL with it on every slice, block and pixel.
 ## Build and test
 
 ```
-make lint test elab mutants
+make lint test elab mutants formal coverage
 ```
 
 `.ci/run` installs what the checks need and runs the same command. `make
 mutants` applies each one-line fault of `dv/mutants/table.tsv` (deliberate
 test bugs, applied to copies of the tree only) and runs the test named for
-it. `make synth` synthesizes the whole design at the slow corner, and `make -f dv/model/model.mk model-quality` measures
-image quality with the reference model. `make pnr`, which runs outside CI, lays the design out unit by unit because it
-is far past 40,000 cells, and takes `sch_fm_agent`, `sch_ev_mp`, `sch_ent_enc`,
-`sch_regs` and `sch_dec_out`, each through a top of its own in `syn/pnr/` that
-brings its interface ports out flat and serves as the unit's layout top. The tools behind each step and their
-versions are listed in `tools/README.rst`.
+it, or proves the mutant equivalent where the row says so. `make formal` runs
+the SymbiYosys proofs of `dv/formal/`, and `make coverage` measures line,
+branch and cover-point coverage in Verilator. `make synth` synthesizes the
+whole design at the slow corner, and `make -f dv/model/model.mk
+model-quality` measures image quality with the reference model. `make pnr`,
+which runs outside CI, lays the design out unit by unit because it is far
+past 40,000 cells. It takes `sch_fm_agent`, `sch_ev_mp`, `sch_ent_enc`,
+`sch_regs` and `sch_dec_out`, each through a top of its own in `syn/pnr/`
+that brings its interface ports out flat. The tools behind each step and
+their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -89,9 +93,13 @@ frame.
 | Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
-| Encoder and decoder, 1920x1080, 1912x2 slices, 10 bpp | 4 pixels per clock | encoder 3.903, decoder 61 clocks short (both missed) | `test` (`tb_throughput_1912`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | -0.35 ns (missed; 997,870 cells, 124,458 registers, 18.51 mm² with 27 SRAM macros) | `synth` |
-| Mutants killed | every row, at most 2 waived | all 37 rows of the 20 units in the run; of the 54 rows in all, 42 killed, 2 waived, 1 proved equivalent, 4 survived, 5 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
+| Encoder throughput, 1920x1080, 1912x2 slices, 10 bpp | 4 pixels per clock | 3.903 (missed) | `test` (`tb_throughput_1912`) |
+| Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_1912`) |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.09 ns (965,309 cells, 112,892 registers, 17.96 mm² with 28 SRAM macros) | `synth` |
+| Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
+| Line and branch coverage of `rtl/` | 90 % each | COVERAGE_FIGURES | `coverage` |
+| Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
+| Mutants killed | every row, at most 2 waived | all 44 rows of the 24 units in the run (43 killed, 1 proved equivalent); of the 56 rows in all, 45 killed, 2 waived, 1 proved equivalent, 2 survived, 6 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
@@ -106,30 +114,28 @@ check on every slice, block and pixel with every mode.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
 * With every mode the encoder reaches 3.997 pixels per clock on 480-pixel
-  slices and 3.903 on 1912-pixel slices beside an 8-pixel last slice, and
-  the decoder loses 61 clocks in the latter frame. The evaluators hold the
-  neighbourhood store's fork at times, and the store takes a fifth clock for
-  the first block of a segment. Frames under 80 pixels wide also wait in the
-  store for the blocks of the row above.
-* Synthesis misses 12.5 ns by 0.35 ns on the line 1 step of the
-  reconstruction's DPCM wavefront in the decoder, and the design has grown
-  to 18.5 mm² with the evaluators.
-* Four mutants survive, in the neighbourhood store (M031), the parser's rate
-  control (M044), the reconstruction wavefront (M045) and the mux context
-  store (M051), and their units stay out of the mutant run. M051 changes the
-  bank a context job takes only when an empty bank sits beside a loaded one
-  or when both a clean and a changed bank are free. In 32 probe runs of the
-  mux scenarios that choice never differed. Such a choice arises only at a
-  frame start or after a reset, when no bank has changed and every job is
-  quick, so no test can tell the two apart, and no proof has been made.
-  M034 of the neighbourhood predictor is proved equivalent, but the
-  predictor is not yet in the run.
+  slices and 3.903 on 1912-pixel slices beside an 8-pixel last slice. A
+  probe found every lost clock to be a clock in which the mux took no step
+  from the coder because a balance FIFO was full (the Co FIFO in most
+  cases), so the coder's queue filled and held the decision. Frames under
+  80 pixels wide also wait in the neighbourhood store for the blocks of the
+  row above.
+* Two mutants survive with neither a test nor a proof, and their units stay
+  out of the mutant run. M044 sets a lookahead start of the parser's rate
+  control at reset, and every value it starts is overwritten at frame start
+  before use. M051 changes the bank a mux context job takes only when an
+  empty bank sits beside a loaded one, or when both a clean and a changed
+  bank are free, which happens only at frame start or after a reset, when
+  every job is quick.
 * On corrupted 10-bit data a parsed level can exceed the 14 bits that a
   level carries between the units, so such blocks are rebuilt in range but
   not as the slice format specification gives them.
 * Full-scale noise is coded midpoint in every block with the reset register
   tables, but not with every table a user may program (slice format
   specification, section 6.2).
-* Timing is the synthesis tool's estimate. Layout, static timing at both
-  corners, equivalence checking, coverage and formal proofs have not been
-  run yet.
+* Verilator puts no coverage point on continuous assignments or package
+  functions, so the coverage figures count about 920 line points and
+  overstate how much of the logic ran.
+* Timing is the synthesis estimate for the whole design. Layout with static
+  timing at both corners and equivalence checks covers five small units, and
+  the gate-level simulation of the synthesized netlist has not been run.
