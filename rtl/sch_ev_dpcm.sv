@@ -215,10 +215,13 @@ module sch_ev_dpcm
     end
   end
 
-  // First step flags, one copy per hypothesis and component. The attribute
-  // stops synthesis from joining the copies back into one register.
-  logic line0_first[Hyps][Comps];
-  logic line1_first[Hyps][Comps];
+  // First step and segment start flags, one copy per hypothesis and
+  // component. The attribute stops synthesis from joining the copies back
+  // into one register.
+  logic line0_first  [Hyps][Comps];
+  logic line1_first  [Hyps][Comps];
+  logic line0_restart[Hyps][Comps];
+  logic line1_restart[Hyps][Comps];
 
   (* keep *)
   always_ff @(posedge clk) begin
@@ -230,6 +233,20 @@ module sch_ev_dpcm
         end else begin
           line0_first[hyp][comp] <= !(at[0] || at[1] || at[2]);
           line1_first[hyp][comp] <= !(at[1] || at[2] || at[3]);
+        end
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        if (loop.launch) begin
+          line0_restart[hyp][comp] <= head.tag.seg_first;
+        end
+        if (at[0]) begin
+          line1_restart[hyp][comp] <= line0_restart[hyp][comp];
         end
       end
     end
@@ -340,8 +357,8 @@ module sch_ev_dpcm
         line0_c[hyp][comp][0] = get_comp(next0_p1[0], comp);
         line0_c[hyp][comp][1] = line0_b[comp][0];
         if (line0_first[hyp][comp]) begin
-          line0_a[hyp][comp] = line0_seg_first ? line0_b[comp][0] : left0[hyp][comp];
-          if (line0_seg_first) begin
+          line0_a[hyp][comp] = line0_restart[hyp][comp] ? line0_b[comp][0] : left0[hyp][comp];
+          if (line0_restart[hyp][comp]) begin
             line0_c[hyp][comp][0] = line0_b[comp][0];
           end
           upleft_next[hyp][comp] = line0_a[hyp][comp];
@@ -420,8 +437,8 @@ module sch_ev_dpcm
         line1_c[hyp][comp][0] = step0_upleft[hyp][comp];
         line1_c[hyp][comp][1] = step0_rec[hyp][comp][0];
         if (line1_first[hyp][comp]) begin
-          line1_a[hyp][comp] = line1_seg_first ? line1_b[hyp][comp][0] : left1[hyp][comp];
-          if (line1_seg_first) begin
+          line1_a[hyp][comp] = line1_restart[hyp][comp] ? line1_b[hyp][comp][0] : left1[hyp][comp];
+          if (line1_restart[hyp][comp]) begin
             line1_c[hyp][comp][0] = line1_b[hyp][comp][0];
           end
         end else begin
