@@ -89,17 +89,15 @@ frame.
 | Mean RGB PSNR, 8-bit images at 6 bpp | 36 dB | 50.88 dB | `test` (`model_quality`, reference model) |
 | Mean RGB PSNR, 8-bit images at 8 bpp | 40 dB | 52.29 dB | `test` (`model_quality`, reference model) |
 | Mean RGB PSNR, 10-bit images at 10 bpp | 40 dB | 62.95 dB | `test` (`model_quality`, reference model) |
-| Encoder throughput, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 3.997 (missed) | `test` (`tb_throughput_480`) |
-| Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_480`) |
+| Encoder and decoder, 1920x1080, 480x108 slices, 8 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_480`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
-| Encoder throughput, 1920x1080, 1912x2 slices, 10 bpp | 4 pixels per clock | 3.903 (missed) | `test` (`tb_throughput_1912`) |
-| Decoder throughput, same frame | 4 pixels per clock | 4.000 | `test` (`tb_throughput_1912`) |
+| Encoder and decoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.09 ns (965,309 cells, 112,892 registers, 17.96 mm² with 28 SRAM macros) | `synth` |
 | Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
 | Line and branch coverage of `rtl/` | 90 % each | COVERAGE_FIGURES | `coverage` |
 | Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 44 rows of the 24 units in the run (43 killed, 1 proved equivalent); of the 56 rows in all, 45 killed, 2 waived, 1 proved equivalent, 2 survived, 6 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
+| Mutants killed | every row, at most 2 waived | all 43 rows of the 24 units in the run (42 killed, 1 proved equivalent); of the 56 rows in all, 44 killed, 2 waived, 1 proved equivalent, 2 survived, 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
@@ -113,13 +111,14 @@ check on every slice, block and pixel with every mode.
 
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
-* With every mode the encoder reaches 3.997 pixels per clock on 480-pixel
-  slices and 3.903 on 1912-pixel slices beside an 8-pixel last slice. A
-  probe found every lost clock to be a clock in which the mux took no step
-  from the coder because a balance FIFO was full (the Co FIFO in most
-  cases), so the coder's queue filled and held the decision. Frames under
-  80 pixels wide also wait in the neighbourhood store for the blocks of the
-  row above.
+* The mux unit test `mux_chroma_short` fails. With headers of every length
+  and Co at its largest chunk in most steps, a header word can wait more
+  than the mux's eight-line window behind Co, and forced bursts then hold
+  the coder for 14 clocks. No top-level throughput test shows a loss, but
+  four pixels per clock is not assured on every content.
+* At the cost cap of 10 bpp a block's data alone fills the 128-bit write
+  channel, so a long run of such blocks beside zero fills could exceed it.
+  This was found by reasoning, and no test shows it.
 * Two mutants survive with neither a test nor a proof, and their units stay
   out of the mutant run. M044 sets a lookahead start of the parser's rate
   control at reset, and every value it starts is overwritten at frame start
