@@ -933,16 +933,18 @@ Feedback after the last candidate   at most 11      ``make run-loop_rate``
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 965,309 cells, of them 112,892 registers, and
-17.96 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.09 ns to spare by
-the layout estimate. The latest path runs from the decision's DPCM flag
-(``last_dpcm``) into the second sample of the DPCM evaluator's step
-(``step1_rec``). The line 1 step of the reconstruction's DPCM wavefront,
-which missed by 0.35 ns before its samples were rebuilt from thresholds
-(section 8.5), and the DPCM evaluator's stage select, which missed by 0.28
-to 0.48 ns before it was copied per hypothesis and component, are no longer
-among the latest paths. Synthesis stops working on a path once it meets the
-clock, so these slacks say little about the margin of a path.
+synth``. Built flat it has 1,030,499 cells, of them 122,242 registers, and
+18.95 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.01 ns to spare by
+the layout estimate. The latest path runs from the parser's running context
+into a bank of its context store (section 8.3). Three paths missed the clock
+in earlier runs and were rebuilt. The line 1 step of the reconstruction's
+DPCM wavefront missed by 0.35 ns until its samples were rebuilt from
+thresholds (section 8.5). The DPCM evaluator's stage select missed by 0.28 to
+0.48 ns until it was copied per hypothesis and component, and its segment
+start flag missed by 0.44 ns, after the mux grew, until it was copied the
+same way. Synthesis stops working on a path once it meets the clock, and the
+same RTL gave slacks from +0.01 to +0.14 ns in different runs, so these
+figures say little about the margin of a path.
 
 The size of each unit comes from a second run of the same design, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following

@@ -93,7 +93,7 @@ frame.
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
 | Encoder and decoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.09 ns (965,309 cells, 112,892 registers, 17.96 mm² with 28 SRAM macros) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (1,030,499 cells, 122,242 registers, 18.95 mm² with 28 SRAM macros) | `synth` |
 | Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
 | Line and branch coverage of `rtl/` | 90 % each | COVERAGE_FIGURES | `coverage` |
 | Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
