@@ -942,9 +942,9 @@ DPCM wavefront missed by 0.35 ns until its samples were rebuilt from
 thresholds (section 8.5). The DPCM evaluator's stage select missed by 0.28 to
 0.48 ns until it was copied per hypothesis and component, and its segment
 start flag missed by 0.44 ns, after the mux grew, until it was copied the
-same way. Synthesis stops working on a path once it meets the clock, and the
-same RTL gave slacks from +0.01 to +0.14 ns in different runs, so these
-figures say little about the margin of a path.
+same way. Synthesis stops working on a path once it meets the clock, so
+these figures say little about the margin of a path. Runs of the design
+before the mux change gave between +0.01 and +0.14 ns.
 
 The size of each unit comes from a second run of the same design, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
