@@ -946,36 +946,38 @@ same way. Synthesis stops working on a path once it meets the clock, so
 these figures say little about the margin of a path. Runs of the design
 before the mux change gave between +0.01 and +0.14 ns.
 
-The size of each unit comes from a second run of the same design, ``make
+The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
-across the borders, and the run has 963,880 cells in all, with 993 of them
-at the top, and +0.14 ns of slack.
+across the borders. That run has 1,030,984 cells in all, 896 of them at the
+top, and misses 12.5 ns by 0.41 ns on a path inside the block-prediction
+evaluator (``best_key`` to ``q1_level``), which the flat run meets.
 
 ==============  =========  ==========  ==========  ======
 Unit            Cells      Registers   Area (mm²)  Macros
 ==============  =========  ==========  ==========  ======
-sch_regs        17,465     3,259       0.29        0
-sch_ingest      19,717     3,876       0.94        4
-sch_enc_nbr     41,363     6,984       1.92        9
-sch_ev_mp       14,803     1,959       0.22        0
-sch_ev_xform    73,493     9,064       1.05        0
-sch_ev_bp       167,366    16,193      2.23        0
-sch_ev_dpcm     106,425    9,267       1.37        0
-sch_decide      82,832     17,156      1.43        0
-sch_ent_enc     12,809     1,621       0.18        0
-sch_mux         107,422    15,382      1.76        1
-sch_fm_agent    9,692      1,627       0.15        0
-sch_dec_parse   144,471    14,091      2.69        6
-sch_dec_recon   157,499    11,306      2.52        4
-sch_dec_out     7,530      1,482       1.18        4
-Total           962,887    113,267     17.92       28
+sch_regs        17,602     3,259       0.29        0
+sch_ingest      19,745     3,876       0.94        4
+sch_enc_nbr     41,294     6,984       1.92        9
+sch_ev_mp       14,813     1,959       0.22        0
+sch_ev_xform    73,450     9,064       1.05        0
+sch_ev_bp       167,728    16,193      2.23        0
+sch_ev_dpcm     105,416    9,277       1.36        0
+sch_decide      82,997     17,156      1.43        0
+sch_ent_enc     12,874     1,621       0.18        0
+sch_mux         176,022    24,722      2.83        1
+sch_fm_agent    9,661      1,627       0.15        0
+sch_dec_parse   143,921    14,091      2.69        6
+sch_dec_recon   156,996    11,306      2.54        4
+sch_dec_out     7,569      1,482       1.18        4
+Total           1,030,088  122,617     19.01       28
 ==============  =========  ==========  ==========  ======
 
 The block-prediction evaluator holds two copies of its 40-column search
 window and a skid register, and the decision two banks of every candidate.
-The parser keeps its demux contexts in one 512x64 SRAM (section 8.3) and its
-fetch context, which is read five columns a clock, in flops.
+The mux holds four balance FIFOs of sixteen entries (section 7.3). The parser
+keeps its demux contexts in one 512x64 SRAM (section 8.3) and its fetch
+context, which is read five columns a clock, in flops.
 
 12.1 Layout of the Units
 ------------------------

@@ -135,6 +135,9 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 * Verilator puts no coverage point on continuous assignments or package
   functions, so the coverage figures count about 920 line points and
   overstate how much of the logic ran.
-* Timing is the synthesis estimate for the whole design. Layout with static
-  timing at both corners and equivalence checks covers five small units, and
-  the gate-level simulation of the synthesized netlist has not been run.
+* Timing is the synthesis estimate for the whole design, and its margin is
+  thin: the flat run meets 12.5 ns by 0.01 ns, while the run that keeps
+  every unit apart misses by 0.41 ns inside the block-prediction evaluator.
+  Layout with static timing at both corners and equivalence checks covers
+  five small units, and the gate-level simulation of the synthesized
+  netlist has not been run.
