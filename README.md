@@ -95,7 +95,7 @@ frame.
 | Encoder and decoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (1,030,499 cells, 122,242 registers, 18.95 mm² with 28 SRAM macros) | `synth` |
 | Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
-| Line and branch coverage of `rtl/` | 90 % each | COVERAGE_FIGURES | `coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
 | Mutants killed | every row, at most 2 waived | all 43 rows of the 24 units in the run (42 killed, 1 proved equivalent); of the 56 rows in all, 44 killed, 2 waived, 1 proved equivalent, 2 survived, 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
 
