@@ -376,7 +376,10 @@ next slot. The FIFOs let the substreams run unevenly against the write
 combiner.
 
 A step completes at most two words of a component, because a chunk is at
-most 88 bits, so each port of the combiner drains two words a clock. The
+most 88 bits, so each port of the combiner drains two words a clock. At
+slice end the waiting slots leave with the step, and an entry can then hold
+three words of a component. The port places such an entry over two clocks,
+two words and then one. The
 depths cover the slice order. The segment of a narrow last slice cannot close
 until the bank of the slice before it has flushed, and the steps of the next
 segment wait in the FIFOs meanwhile. With four-entry FIFOs and one word a
@@ -991,7 +994,10 @@ delay of 0. The cells fill 40% of the core, and the SRAM macros get a grid of
 their own on Metal5 that joins their supply pins to the TopMetal1 stripes.
 The routed netlist of each unit is then proved equal to the unit's RTL.
 
-The results of ``make pnr`` are listed in the following table. Cells are
+The results of ``make pnr`` are listed in the following table. The row of
+``sch_ev_mp`` comes from a second run after its skid register was added. The
+RTL of the other four units did not change in between, and ``sch_fm_agent``,
+which the second run also took, gave the same figures in both. Cells are
 the placed standard cells, with the clock tree and the buffers and hold cells
 of the layout, but without fill and decap cells. The area is that of the
 cells and macros, and slack is given in ns against the 12.5 ns clock.
@@ -1001,7 +1007,7 @@ Unit            Cells    Area       Die        Setup  Hold   Setup  Hold   DRC  
                          (mm²)      (mm²)      slow   slow   fast   fast
 ==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
 sch_fm_agent    11,998   0.176      0.428      2.034  0.295  5.910  0.093  0    proved
-sch_ev_mp       17,730   0.215      0.514      1.978  0.267  4.393  0.091  0    proved
+sch_ev_mp       21,772   0.280      0.640      2.143  0.258  4.673  0.085  0    proved
 sch_ent_enc     15,618   0.213      0.506      2.839  0.213  4.237  0.069  0    proved
 sch_regs        20,754   0.310      0.770      1.269  0.322  3.586  0.108  0    proved
 sch_dec_out     12,066   1.240      3.072      0.160  0.219  3.027  0.107  0    proved

@@ -1644,6 +1644,8 @@ task automatic run_test();
     "throughput_1912":
     throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "throughput_72": throughput(cfg_make(72, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
+    "throughput_1912_flat":
+    throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "flat");
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);

@@ -96,8 +96,9 @@ $(eval $(call tb_test,throughput_480,throughput_480,default,151))
 $(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
 $(eval $(call tb_test,throughput_1912,throughput_1912,default,154))
 $(eval $(call tb_test,throughput_72,throughput_72,default,155))
+$(eval $(call tb_test_once,throughput_1912_flat,throughput_1912_flat,default,156))
 
-# Expected to fail until the encoder offers every mode, so it runs once
+# Every mode on the rate8 frames, once, from a random start of sch_top
 $(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
 
 ifeq ($(TB_LONG),1)
