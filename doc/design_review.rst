@@ -237,3 +237,42 @@ The findings are listed in the following table.
      - The description states that with one slice per row a segment end is
        a switch only where the slice ends, so the running context carries on.
      - ``tb_slices`` (one slice per row), the store's context comparison
+
+5 Review of the Mux Write Path
+==============================
+
+Each port of the mux's write combiner now places two words a clock, and the
+balance and segment FIFOs hold sixteen and eight entries. A reviewer worked
+the write path through three-word ends of a slice, one-block segments beside
+1912-pixel slices, 64-pixel slices at 10 bpp, zero fills while the next
+segment waits, write-channel backpressure during a flush and a reset in
+mid-frame, from the requirements and the documents alone. The drain kept up
+with one step a clock in every case worked. The findings are listed in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - At slice end the waiting slots leave with the last step, so an entry
+       of a balance FIFO can hold three words of a component, while the
+       description bounded a step at two words and sized the drain to it.
+     - minor
+     - The RTL holds three words an entry and places them over two clocks.
+       The description now states the slice-end case.
+     - ``tb_last_slice``, ``tb_throughput_1912`` (a one-block slice in every
+       slice row, compared with the model byte for byte)
+   * - M2
+     - A flat 10-bit frame at 10 bpp with 1912-pixel slices beside an
+       8-pixel slice needs 34 zero fills per slice row, 1,088 clocks at the
+       fill spacing of 32 clocks against 960 clocks of input.
+     - serious
+     - None yet. The encoder reaches 3.439 pixels per clock on this frame,
+       and the test is listed as a known issue.
+     - ``tb_throughput_1912_flat``

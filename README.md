@@ -93,6 +93,7 @@ frame.
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
 | Encoder and decoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`) |
+| Encoder and decoder, same slices, flat 10-bit frame | 4 pixels per clock | encoder 3.439 (missed), decoder 4.000 | `test` (`tb_throughput_1912_flat`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (1,030,499 cells, 122,242 registers, 18.95 mm² with 28 SRAM macros) | `synth` |
 | Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
@@ -116,6 +117,11 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
   than the mux's eight-line window behind Co, and forced bursts then hold
   the coder for 14 clocks. No top-level throughput test shows a loss, but
   four pixels per clock is not assured on every content.
+* A flat 10-bit frame at 10 bpp with 1912-pixel slices beside an 8-pixel
+  slice codes so few bits that each slice row needs 34 zero fills, while the
+  mux issues zero fills at least 32 clocks apart. The encoder then reaches
+  3.439 pixels per clock (`tb_throughput_1912_flat`). Zero fills issued
+  whenever no data burst waits would remove the limit.
 * At the cost cap of 10 bpp a block's data alone fills the 128-bit write
   channel, so a long run of such blocks beside zero fills could exceed it.
   This was found by reasoning, and no test shows it.
