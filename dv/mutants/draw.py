@@ -11,7 +11,7 @@ import sys
 import tempfile
 from pathlib import Path
 
-from mutants import read_table, write_table
+from mutants import read_table, table_lock, write_table
 
 # =============================================================================
 # Lines and classes
@@ -148,6 +148,11 @@ def main():
     parser.add_argument("files", nargs="+")
     arguments = parser.parse_args()
 
+    with table_lock(arguments.table):
+        draw(arguments)
+
+
+def draw(arguments):
     rows = read_table(arguments.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
     candidates = {}

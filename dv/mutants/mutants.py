@@ -2,7 +2,11 @@
 # mutants.py : mutant table shared by draw.py and run.py
 # =============================================================================
 
+import contextlib
 import csv
+import fcntl
+import os
+import tempfile
 from pathlib import Path
 
 TITLE = "# Deliberate test bugs: one-line faults applied only to copies of the tree."
@@ -22,14 +26,55 @@ def read_table(path):
     return rows
 
 
+# The table is written to a temporary file beside it and renamed, so a reader
+# never sees a half-written table.
 def write_table(path, rows):
-    with open(path, "w", newline="") as table:
-        table.write(TITLE + "\n")
-        writer = csv.DictWriter(
-            table, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, lineterminator="\n"
-        )
-        writer.writeheader()
-        writer.writerows(rows)
+    path = Path(path)
+    handle, temporary = tempfile.mkstemp(prefix=f".{path.name}.", dir=path.parent)
+    try:
+        with os.fdopen(handle, "w", newline="") as table:
+            table.write(TITLE + "\n")
+            writer = csv.DictWriter(
+                table, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE, lineterminator="\n"
+            )
+            writer.writeheader()
+            writer.writerows(rows)
+        os.chmod(temporary, 0o644)
+        os.replace(temporary, path)
+    except BaseException:
+        Path(temporary).unlink(missing_ok=True)
+        raise
+
+
+# Every writer of the table holds an exclusive lock on the table's folder from
+# its first read to its last write. The folder is locked rather than the file,
+# because the file is replaced on every write. A second writer stops at once.
+@contextlib.contextmanager
+def table_lock(path):
+    folder = os.open(Path(path).resolve().parent, os.O_RDONLY)
+    try:
+        try:
+            fcntl.flock(folder, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            raise SystemExit(f"{path}: the mutant table is locked by another run") from None
+        yield
+    finally:
+        os.close(folder)
+
+
+# Statuses are merged into the table as it stands on disk, by row id, so rows
+# added or changed since it was read are kept.
+def merge_statuses(path, statuses):
+    rows = read_table(path)
+    known = {row["id"] for row in rows}
+    missing = sorted(set(statuses) - known)
+    if missing:
+        raise SystemExit(f"{path}: rows {' '.join(missing)} left the table during the run")
+    for row in rows:
+        if row["id"] in statuses:
+            row["status"] = statuses[row["id"]]
+    write_table(path, rows)
+    return rows
 
 
 def unit_of(row):

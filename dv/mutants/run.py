@@ -10,7 +10,7 @@ import shutil
 import sys
 from pathlib import Path
 
-from mutants import read_table, unit_of, write_table
+from mutants import merge_statuses, read_table, table_lock, unit_of
 
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv"))
@@ -105,7 +105,15 @@ def main():
         sys.exit("no unit has joined the mutant run")
     if not arguments.table.exists():
         sys.exit(f"no mutant table at {arguments.table}")
+    with table_lock(arguments.table):
+        return run_table(arguments)
+
+
+def run_table(arguments):
     rows = read_table(arguments.table)
+    unknown = sorted(set(arguments.rows) - {row["id"] for row in rows})
+    if unknown:
+        sys.exit(f"no row {' '.join(unknown)} in the mutant table")
     selected = [
         row
         for row in rows
@@ -124,13 +132,12 @@ def main():
             identifier, status = future.result()
             statuses[identifier] = status
 
+    rows = merge_statuses(arguments.table, statuses)
     tally = {}
     for row in rows:
         if row["id"] in statuses:
-            row["status"] = statuses[row["id"]]
             tally[row["status"]] = tally.get(row["status"], 0) + 1
             print(f"{row['id']}  {row['status']:9} {row['class']:8} {row['file']}:{row['line']}  {row['new']}")
-    write_table(arguments.table, rows)
 
     waived = sum(1 for row in rows if row["status"].startswith("waived"))
     print(", ".join(f"{count} {status}" for status, count in sorted(tally.items())))
