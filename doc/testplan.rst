@@ -603,6 +603,9 @@ The present bench has the following limits.
 5 Mutants
 =========
 
+5.1 Table and runs
+------------------
+
 The mutant table holds one-line faults of the RTL, which are deliberate test
 bugs and are applied only to copies of the tree. ``draw.py`` draws the lines
 of a unit with ``shuf`` from a given seed and picks each fault from a fixed
@@ -612,6 +615,13 @@ the unit test named in the row, at most four at a time. A test that fails on
 a check, an assertion or its cycle watchdog kills the mutant. A copy whose
 test prints no START line is a build error, and a wall-clock time-out is no
 kill.
+
+Both scripts hold an exclusive lock on the folder of the table from their
+first read of it to their last write, and a second run started meanwhile
+stops at once with a message. ``run.py`` merges the states it found into the
+table as it stands on disk, by row id, and every write goes through a
+temporary file that is renamed over the table, so a run can neither drop
+rows nor leave a partial table.
 
 A row whose test is ``equiv`` is proved instead. ``prove.py`` has eqy read
 the original and the mutated module with their packages, and eqy proves each
@@ -636,8 +646,79 @@ State                  Meaning
 =====================  ======================================================
 
 A unit joins the run once every row of it is killed, proved or waived. The
-parser's rate control (M044) and the mux context store (M051) each have a
-survivor that no test has been found to catch and no proof yet, and stay out.
+parser's rate control (``sch_dec_parse_rate``) stays out, because M044 has
+neither been killed nor proved (section 5.3).
+
+5.2 Rows run by id
+------------------
+
+The rows in the following table were run by id with ``run.py --rows``,
+against the tree of this plan. M057 to M060 were drawn with seed 2044, one
+row each for four units of the run that had a single row
+(``sch_regs_apb``, ``sch_dec_recon``, ``sch_fm_agent_burst`` and
+``sch_fm_agent_wr``). ``sch_fm_agent_rows`` keeps a single row. M051 and
+M060 first survived their tests (``mux_context`` and ``fm_agent_random_1``),
+and the tests named below were written for them.
+
+=====  ===========================  ============================  ==========
+Row    Unit                         Test                          State
+=====  ===========================  ============================  ==========
+M043   ``sch_dec_parse_rate``       ``dec_parse_rc_small``        killed
+M051   ``sch_mux_context``          ``mux_context_short``         killed
+M052   ``sch_mux_context``          ``mux_context``               killed
+M057   ``sch_regs_apb``             ``regs_default``              killed
+M058   ``sch_dec_recon``            ``dec_recon_small``           killed
+M059   ``sch_fm_agent_burst``       ``fm_agent_random_1``         killed
+M060   ``sch_fm_agent_wr``          ``fm_agent_wr_frame_end``     killed
+=====  ===========================  ============================  ==========
+
+``mux_context_blocks`` and ``mux_context_short`` drive ``sch_mux_context``
+alone with frames of one to six slice columns at any place in the 32
+columns, one to three segment rows in one or two slice rows, gaps between
+steps, held steps, resets and a new window after every frame. Each fire
+stores a random context, and whenever a held step of an open column finds
+its bank, the context returned must be the one last stored for that column.
+A held step may wait at most 44 clocks for its context, which is two jobs of
+20 clocks and four more. Once a frame of at most three columns follows
+another such frame or a reset, the SRAM must stay idle, as section 7.2 of
+the design description states. ``mux_context_blocks`` gives every segment whole blocks of four
+steps, as the mux does. ``mux_context_short`` gives segments of one to three
+steps, which the mux never presents. Only the short segments kill M051: its
+bank choice then evicts a changed bank to the SRAM while an empty bank is
+free. With whole blocks the changed choice is never seen at the ports (the
+blocks test passes on the mutant with seeds 91, 1 and 3), so M051 is
+equivalent within the mux as far as the stimulus reaches.
+
+``fm_agent_wr_frame_end`` drives ``sch_fm_agent_wr`` alone with frames of
+one to four data or zero bursts of up to four beats, a frame mark at the
+end, and responses one to twelve clocks after each last beat. The frame end
+must pulse no earlier than two clocks after the last response of its frame
+and no later than four clocks after that. Half of the frames carry the row
+mark between the last burst and the frame mark, as the mux sends it, and
+half leave it out. Only the frames without the row mark kill M060, which
+then takes the burst count of the clock before the frame mark and ends the
+frame one response early. With the row mark in every frame the mutant meets
+every frame-end check (seeds 1 to 3, 400 frames each).
+
+5.3 Open row M044
+-----------------
+
+M044 sets the reset value of ``ahead_start`` to one. After a reset it starts
+one look-ahead of the next block's k and QP on the tag of the restarted
+block sequencer, which points at slice column 0. That look-ahead writes
+only registers that are not reset (the count of slice column 0, the
+look-ahead QP and k, and the look-ahead position), and the first frame start overwrites every one of them before it
+is read: the count at the frame start itself, the rest within two clocks,
+while the first block's step 3 fires four clocks after the frame start at
+the earliest. This holds when no step fires and no group or block is
+reported between a reset and the first frame start, which is the parser's
+frame sequencing (design description, section 6). The argument was made by
+reading and was not proved. A proof needs both copies of the unit to start
+from one shared value of their unreset registers, with the block sequencer
+driving the tag, and ``prove.py`` cannot state that, because eqy matches the
+two copies point by point and the changed reset value fails at its own
+point. No test can kill the mutant without firing a step before the first
+frame start, which the parser never does.
 
 6 Formal Proofs
 ===============
