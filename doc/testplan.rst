@@ -711,7 +711,7 @@ position). The column is 0, whose count the frame start overwrites. When
 the reset lasts one clock, the sequencer's position flags still come from
 the value the parser's frame register held before that clock, and the
 column can be 1. Column 1's count is then written again by the first
-look-ahead that reaches the column in the next frame, which is the first
+look-ahead that reaches the column in the first frame after the reset, which is the first
 block of its slice, before any look-ahead reads it. The look-ahead QP and k
 are overwritten within two clocks of the frame start, while the first
 block's step 3 fires four clocks after the frame start at the earliest. All
@@ -723,9 +723,9 @@ The argument was made by reading and is not proved. ``prove.py`` cannot
 state it, because eqy matches the two copies point by point and the changed
 reset value fails at its own point. A SymbiYosys harness was tried that
 runs both copies from one shared power-up value, with the block sequencer
-driving the tag. Its k-induction failed in the base case on the one-clock
-reset described above, which needs the sequencer's raster order as an
-invariant to close, and a PDR run was stopped when building the model of
+driving the tag. Its helper invariant that the look-ahead targets column 0
+failed in the base case on the one-clock reset described above, and closing
+the proof needs the sequencer's raster order as an invariant. A PDR run was stopped when building the model of
 the two copies of the k store ran the machine short of memory. No test can
 kill the mutant without firing a step before the first frame start, which
 the parser never does.
