@@ -707,28 +707,28 @@ M044 sets the reset value of ``ahead_start`` to one. After a reset it starts
 one look-ahead of the next block's k and QP on the tag of the restarted
 block sequencer. That look-ahead writes only registers that are not reset
 (the count of one slice column, the look-ahead QP and k, and the look-ahead
-position). The column is 0, whose count the frame start overwrites. When
-the reset lasts one clock, the sequencer's position flags still come from
-the value the parser's frame register held before that clock, and the
-column can be 1. Column 1's count is then written again by the first
-look-ahead that reaches the column in the first frame after the reset, which is the first
-block of its slice, before any look-ahead reads it. The look-ahead QP and k
-are overwritten within two clocks of the frame start, while the first
+position). The column is 0, whose count the frame start overwrites. When the
+reset lasts one clock, the sequencer's position flags still come from the
+power-up value of the parser's frame register in that clock, and the column
+can be 1. Column 1's count is then written again by the first look-ahead
+that reaches the column in the first frame after the reset, which is the
+first block of its slice, before any look-ahead reads it. The look-ahead QP
+and k are overwritten within two clocks of the frame start, while the first
 block's step 3 fires four clocks after the frame start at the earliest. All
-of this holds when no step fires and no group or block is reported between
-a reset and the first frame start, which is the parser's frame sequencing
+of this holds when no step fires and no group or block is reported between a
+reset and the first frame start, which is the parser's frame sequencing
 (design description, section 6).
 
 The argument was made by reading and is not proved. ``prove.py`` cannot
 state it, because eqy matches the two copies point by point and the changed
-reset value fails at its own point. A SymbiYosys harness was tried that
-runs both copies from one shared power-up value, with the block sequencer
-driving the tag. Its helper invariant that the look-ahead targets column 0
-failed in the base case on the one-clock reset described above, and closing
-the proof needs the sequencer's raster order as an invariant. A PDR run was stopped when building the model of
-the two copies of the k store ran the machine short of memory. No test can
-kill the mutant without firing a step before the first frame start, which
-the parser never does.
+reset value fails at its own point. A SymbiYosys harness was tried that runs
+both copies from one shared power-up value, with the block sequencer driving
+the tag. Its helper invariant that the look-ahead targets column 0 failed in
+the base case on the one-clock reset described above, and closing the proof
+needs the sequencer's raster order as an invariant. A PDR run was stopped
+when building the model of the two copies of the k store ran the machine
+short of memory. No test can kill the mutant without firing a step before
+the first frame start, which the parser never does.
 
 6 Formal Proofs
 ===============
