@@ -9,4 +9,5 @@ dv/tb/tb.sv
 dv/tb/sch_tb_axi.cpp
 dv/tb/sch_tb_video.cpp
 dv/tb/sch_tb_score.cpp
+dv/tests/cases/sch_tb_cases.cpp
 dv/model/sch_model.cpp
