@@ -1420,6 +1420,24 @@ task automatic throughput(input tb_cfg_t cfg, input string image);
               last - first + 1 == beats);
 endtask
 
+// Noise that costs transform and DPCM close to the cost cap, so the early
+// blocks of every slice fill most of the write channel. The model's coding
+// of the frame, which the memory check holds the design to, must put blocks
+// at 7/8 of the cap or more.
+import "DPI-C" function int tb_cap_blocks(
+  input string spec,
+  input int    seed
+);
+
+task automatic throughput_cap(input tb_cfg_t cfg);
+  int near;
+  cfg.qp_init = 14;
+  configure(cfg);
+  near = tb_cap_blocks("ppm:capnoise10", 21);
+  expect_true($sformatf("the noise codes %0d blocks near the cost cap", near), near > 0);
+  throughput(cfg, "ppm:capnoise10");
+endtask
+
 // =============================================================================
 // Decoder on memory filled by other means
 // =============================================================================
@@ -1501,6 +1519,58 @@ task automatic test_corrupt(input bit anywhere);
   if (anywhere)
     expect_true($sformatf("PARSE_OVERRUN was raised (%0d frames)", overruns), overruns > 0);
   else expect_true("no corruption of the component slots overran", overruns == 0);
+endtask
+
+// Transform and DPCM frames at 10 bits with groups of Y, Co or Cg rewritten
+// as escape codes of the largest value, which leave k of 12 or 13 in the
+// block column, and the group of the block below rewritten with values of
+// 2^14 or more at that k. Each frame is decoded against the model's decoding
+// of the same memory and followed by the clean frame.
+import "DPI-C" function int tb_mem_corrupt_wide(
+  input int amount,
+  input int seed
+);
+
+task automatic test_corrupt_wide();
+  tb_cfg_t        cfg;
+  string          images [2];
+  logic    [31:0] status;
+  int             modes;
+  int             wide;
+  int             flags;
+  int             seed;
+  if (SCH_HAS_10BIT == 0) begin
+    tb_fail("corrupt_wide needs the build with 10-bit samples");
+    return;
+  end
+  images = '{"ppm:gradients10", "ppm:capnoise10"};
+  cfg = cfg_make(256, 64, 96, 4, 1, 10, 32'h0016_0000);
+  cfg.qp_init = 14;
+  configure(cfg);
+  commit();
+  for (int round = 0; round < 6; round++) begin
+    seed  = int'($urandom());
+    modes = tb_mem_load(images[round%2], seed, MaskTransform | MaskDpcm);
+    expect_true($sformatf("%s loads transform or DPCM blocks (modes 0x%02h)", images[round%2], modes
+                ), (modes & (MaskTransform | MaskDpcm)) != 0);
+    wide  = tb_mem_corrupt_wide(8, seed);
+    flags = tb_dec_expect(1);
+    tb_note($sformatf(
+            "%s: %0d blocks with levels wider than 14 bits, model overrun %0d",
+            images[round%2],
+            wide,
+            flags & 1
+            ));
+    expect_true($sformatf("the corruption reaches levels wider than 14 bits (%0d blocks)", wide),
+                wide > 0);
+    decode_expected(1, flags);
+
+    // The clean frame again
+    void'(tb_mem_load(images[round%2], seed, MaskTransform | MaskDpcm));
+    decode(1);
+    read_irq(status);
+    expect_true("PARSE_OVERRUN stays clear for the clean frame", !status[IrqParseOverrun]);
+  end
 endtask
 
 task automatic test_bp_unsupported();
@@ -1644,12 +1714,14 @@ task automatic run_test();
     "throughput_1912":
     throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "ppm:gradients10");
     "throughput_72": throughput(cfg_make(72, 1080, 64, 4, 1, 10, 32'h0000_0000), "ppm:gradients10");
-    "throughput_1912_flat":
-    throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "flat");
+    "throughput_1912_flat": throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "flat");
+    "throughput_1912_cap": throughput_cap(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000));
+    "throughput_64_cap": throughput_cap(cfg_make(1920, 1080, 64, 4, 1, 10, 32'h0000_0000));
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);
+    "corrupt_wide": test_corrupt_wide();
     "no10": test_no10();
     "random": test_random();
     default: tb_fail($sformatf("unknown test %s", test_name));

@@ -71,6 +71,7 @@ $(eval $(call tb_test,dec_wait,dec_wait,default,133))
 $(eval $(call tb_test,decode_full,decode_full,default,118))
 $(eval $(call tb_test,corrupt,corrupt,default,138))
 $(eval $(call tb_test,corrupt_any,corrupt_any,default,139))
+$(eval $(call tb_test,corrupt_wide,corrupt_wide,default,140))
 $(eval $(call tb_test,random_1,random,default,121))
 $(eval $(call tb_test,random_2,random,default,122))
 $(eval $(call tb_test,random_3,random,default,123))
@@ -97,6 +98,8 @@ $(eval $(call tb_test_once,throughput_64,throughput_64,default,152))
 $(eval $(call tb_test,throughput_1912,throughput_1912,default,154))
 $(eval $(call tb_test,throughput_72,throughput_72,default,155))
 $(eval $(call tb_test_once,throughput_1912_flat,throughput_1912_flat,default,156))
+$(eval $(call tb_test_once,throughput_1912_cap,throughput_1912_cap,default,157))
+$(eval $(call tb_test_once,throughput_64_cap,throughput_64_cap,default,158))
 
 # Every mode on the rate8 frames, once, from a random start of sch_top
 $(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
@@ -134,3 +137,12 @@ $(TB_MANIFEST): $(TB_IMAGE_TOOL)
 	@mkdir -p $(BUILD)/tb
 	flock $(BUILD)/tb/images.lock sh -c 'test $@ -nt $(TB_IMAGE_TOOL) || \
 	  $(PYTHON) $(TB_IMAGE_TOOL) --size $(TB_IMAGE_SIZE) --quiet $(TB_IMAGES)'
+
+# Noise near the cost cap at 10 bpp, beside the image set
+TB_CAP_NOISE      = $(TB_IMAGES)/capnoise10.ppm
+TB_CAP_NOISE_TOOL := dv/tests/cases/make_noise.py
+
+$(addprefix run-,$(filter tb_corrupt_wide% tb_throughput_%_cap,$(TB_TESTS))): $(TB_CAP_NOISE)
+
+$(TB_CAP_NOISE): $(TB_CAP_NOISE_TOOL) $(TB_MANIFEST)
+	flock $(BUILD)/tb/images.lock $(PYTHON) $(TB_CAP_NOISE_TOOL) --size $(TB_IMAGE_SIZE) $@
