@@ -68,6 +68,17 @@ corruption can be kept to the slots that the model's slot model gives to Y,
 Co and Cg in the clean frame, which leaves the mode and length of every
 midpoint and flat/two-color block as they were.
 
+A second corruption is aimed at the levels of a 10-bit decoder. In a frame of
+transform and DPCM blocks it picks a block with a block below it in the same
+slice, and one group of Y, Co or Cg of that block, and locates the group's
+bits through the slot model of the current contents. The group is rewritten
+as four escape codes of the largest value, which leave k of 13 in the block
+column, or as one such escape beside three zeros, which leaves k of 12. The
+memory is parsed again with the model, and the same group of the block below
+is rewritten with four codes of quotient 2 to 7 at the k it now reads, so
+every value is ``2^14`` or more. The model's parse of the final memory
+counts the blocks that read a level wider than 14 bits with k of 12 or 13.
+
 The slave checks the rules of the interface datasheet, section 2, which are
 listed in the following table. A violation fails the test.
 
@@ -108,6 +119,14 @@ Pattern           Content
 ``lastedge:W:H``  noise of a tenth of full scale around mid-grey, with a black
                   and white edge in the last block of every W by H slice
 ================  =============================================================
+
+The image ``capnoise10``, uniform noise of plus or minus 100 codes around
+mid-grey in R, G and B at 10 bits, is written beside the image set by
+``make_noise.py``. At the QP values that the reset tables reach at 10 bpp it
+costs transform and DPCM close to the cost cap, so the early blocks of a slice
+are coded near the cap until the budget rule forces midpoint. The test counts,
+on the model's coding of the frame, the transform, DPCM and block-prediction
+blocks that cost 7/8 of the cap of their QPrc or more.
 
 Random input gaps and the framing faults of the interface datasheet, section
 3.2, are applied on request. The source builds the image that the encoder
@@ -392,6 +411,12 @@ corrupt_any              the same with the header slots hit too, and a        I 
                          slice of ones after a zero first slot, which the
                          model overruns on. PARSE_OVERRUN as the model
                          reports it, and raised at least once
+corrupt_wide             memory loaded with transform and DPCM blocks at      F 3.4, F 4.2,
+                         10 bpp, with eight aimed corruptions per frame as    F 5.3, I 3.3
+                         in section 1.2 and at least one block whose level
+                         is wider than 14 bits, decoded against the model,
+                         then the clean frame, six frames in turn of
+                         ``gradients10`` and ``capnoise10`` at QP_INIT 14
 no10                     a 10-bit frame refused in the build without 10-bit   I 3.6, I 3.8
                          samples, 8-bit frames after it
 random_1 to random_3     six random legal configurations each, random gaps    I 3, F 2
@@ -407,6 +432,13 @@ throughput_1912          1920x1080, 1912x2 slices at 10 bpp, so a last        I 
 throughput_72            72x1080, 64x4 slices at 10 bpp, so a last slice of   I 3.1,
                          8 pixels with a full budget                          I 3.3
 throughput_flat          1920x1080 flat frame (long run)                      S4
+throughput_1912_cap      1920x1080, 1912x2 slices beside an 8-pixel slice at  I 3.1,
+                         10 bpp, ``capnoise10`` at QP_INIT 14, four pixels    I 3.3,
+                         per clock in both directions, at least one block at  F 6.2
+                         7/8 of the cost cap, once from unknown values
+throughput_64_cap        1920x1080, 64x4 slices at 10 bpp, the same image     I 3.1,
+                         and checks, once from unknown values                 I 3.3,
+                                                                              F 6.2
 =======================  ===================================================  ============
 
 The builds without 10-bit samples and without block prediction also run
@@ -439,6 +471,9 @@ every mode, ``dec_reset_left`` and ``corrupt_any``, whose memory holds blocks
 of every mode, ``wide_slice`` until a slice wider than the frame is refused,
 and ``throughput_1912`` and ``throughput_72``, which measure less than four
 pixels per clock.
+On the current design ``corrupt_wide`` fails, because the decoder rebuilds a
+block from the low 14 bits of a wider level, and ``throughput_1912_cap``
+fails, because the encoder holds its input for 22 clocks of the frame.
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
