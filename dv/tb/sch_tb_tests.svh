@@ -1401,10 +1401,10 @@ task automatic throughput(input tb_cfg_t cfg, input string image);
   last  = tb_src_frame_cycle(id, 1);
   rate  = 4.0 * real'(beats) / real'(last - first + 1);
   $display(
-      "throughput: encoder %0.3f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
+      "throughput: encoder %0.5f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
       rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
   tb_src_stall_report();
-  expect_true($sformatf("encoder sustains four pixels per clock (%0.3f)", rate),
+  expect_true($sformatf("encoder sustains four pixels per clock (%0.5f)", rate),
               last - first + 1 == beats);
 
   tb_panel_starve_report();
@@ -1414,9 +1414,9 @@ task automatic throughput(input tb_cfg_t cfg, input string image);
   last  = tb_dec_frame_cycle(1);
   rate  = 4.0 * real'(beats) / real'(last - first + 1);
   $display(
-      "throughput: decoder %0.3f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
+      "throughput: decoder %0.5f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
       rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
-  expect_true($sformatf("decoder sustains four pixels per clock (%0.3f)", rate),
+  expect_true($sformatf("decoder sustains four pixels per clock (%0.5f)", rate),
               last - first + 1 == beats);
 endtask
 
