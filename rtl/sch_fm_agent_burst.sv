@@ -31,6 +31,7 @@ module sch_fm_agent_burst
     output logic [          7:0] addr_len,
     output logic [   SIDE_W-1:0] addr_side,
     output logic                 addr_cmd_last,
+    output logic                 load_single,
     // burst completions (write response or last read beat)
     input  logic                 burst_done,
     // markers, with the number of bursts issued before them
@@ -173,10 +174,12 @@ module sch_fm_agent_burst
     end
   end
 
+  assign load_single = burst_load && burst_last && !second;
+
   assign mark_valid = item_valid && item_marker;
   assign mark_frame = item_frame;
-  assign mark_row   = item_row;
-  assign mark_seq   = issue_count;
+  assign mark_row = item_row;
+  assign mark_seq = issue_count;
   assign item_ready = item_marker ? mark_ready : burst_load && burst_last;
 
   always_ff @(posedge clk) begin

@@ -46,6 +46,7 @@ module sch_fm_agent_rd
   logic                             burst_in_ready;
   logic                             burst_valid;
   logic                             mark_frame;
+  logic                             load_single;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -130,6 +131,7 @@ module sch_fm_agent_rd
       .addr_len     (axi.arlen),
       .addr_side    (ar_tag),
       .addr_cmd_last(ar_cmd_last),
+      .load_single  (load_single),
       .burst_done   (r_done),
       .mark_valid   (mark_valid),
       .mark_ready   (1'b1),

@@ -105,6 +105,7 @@ module sch_fm_agent_wr
   logic [    SEQ_W-1:0] mark_seq;
   logic                 aw_zero;
   logic                 b_done;
+  logic                 load_single;
 
   sch_fm_agent_burst #(
       .SIDE_W     (1),
@@ -130,6 +131,7 @@ module sch_fm_agent_wr
       .addr_len     (axi.awlen),
       .addr_side    (aw_zero),
       .addr_cmd_last(aw_cmd_last),
+      .load_single  (load_single),
       .burst_done   (b_done),
       .mark_valid   (mark_valid),
       .mark_ready   (mark_ready),
@@ -266,6 +268,22 @@ module sch_fm_agent_wr
       end else begin
         {axi.wstrb, axi.wdata} <= data_bits;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Write slot credits
+  // ===========================================================================
+
+  // A command that leaves as one burst gives back the slot held for its
+  // split, and every write response gives back one more.
+  localparam int SLOT_W = wr.SlotW;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr.slot_limit <= SLOT_W'(OUTSTANDING);
+    end else begin
+      wr.slot_limit <= wr.slot_limit + SLOT_W'(load_single) + SLOT_W'(b_done);
     end
   end
 

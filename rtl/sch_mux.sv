@@ -367,6 +367,7 @@ module sch_mux
       .zero_offer      (zero_offer),
       .zero_take       (zero_take),
       .zero_idle       (zero_idle),
+      .slot_limit      (wr.slot_limit),
       .cmd_push        (cmd_push),
       .cmd_space       (cmd_space),
       .cmd             (cmd),

@@ -7,7 +7,8 @@ module sch_mux_comb
   import sch_mux_pkg::*;
 #(
     parameter int WINDOW_LINES   = 8,
-    parameter int ROWS_IN_FLIGHT = 2
+    parameter int ROWS_IN_FLIGHT = 2,
+    parameter int SLOT_W         = 6
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -28,6 +29,7 @@ module sch_mux_comb
     input  sch_mux_cmd_t                                                zero_offer,
     output logic                                                        zero_take,
     input  logic                                                        zero_idle,
+    input  logic          [  SLOT_W-1:0]                                slot_limit,
     output logic                                                        cmd_push,
     input  logic                                                        cmd_space,
     output sch_mux_cmd_t                                                cmd,
@@ -324,23 +326,36 @@ module sch_mux_comb
   assign run_beats = bank_full[current] ? BurstCountW'(BurstBeats) :
       BurstCountW'(BeatsPerLine) - BurstCountW'(bank_part[current]);
 
-  // Zero fills are spaced out, because each holds one of the agent's eight
-  // outstanding writes for a whole memory round trip. Back to back they would
-  // take every slot and stall the data bursts behind them.
-  localparam int ZeroSpacing = 32;
+  // A write command holds two of the agent's write slots until slot_limit
+  // gives them back. A zero fill goes only if ZeroReserve slots stay free
+  // after its own two, because it holds its slots for a memory round trip and
+  // the data bursts that come meanwhile need the rest. The flag is registered
+  // from this clock's push and the limit one clock old, which only errs low.
+  localparam int ZeroReserve = 4;
+  localparam int ZeroRoom = ZeroReserve + 2;
 
-  logic [$clog2(ZeroSpacing)-1:0] zero_wait;
-  logic                           zero_ready;
+  logic        [SLOT_W-1:0] slot_used;
+  logic signed [SLOT_W-1:0] slot_free;
+  logic                     write_push;
+  logic                     room_stay;
+  logic                     room_after;
+  logic                     zero_room;
+  logic                     zero_ready;
 
-  assign zero_ready = zero_wait == '0 || zero_offer.kind != WrZero;
+  assign slot_free = slot_limit - slot_used;
+  assign write_push = choose_flush || choose_run || choose_short ||
+      (choose_zero && zero_offer.kind == WrZero);
+  assign room_stay = slot_free >= $signed(SLOT_W'(ZeroRoom));
+  assign room_after = slot_free >= $signed(SLOT_W'(ZeroRoom + 2));
+  assign zero_ready = zero_room || zero_offer.kind != WrZero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      zero_wait <= '0;
-    end else if (choose_zero && zero_offer.kind == WrZero) begin
-      zero_wait <= $bits(zero_wait)'(ZeroSpacing - 1);
-    end else if (zero_wait != '0) begin
-      zero_wait <= zero_wait - 1'b1;
+      slot_used <= '0;
+      zero_room <= 1'b0;
+    end else begin
+      slot_used <= slot_used + (write_push ? SLOT_W'(2) : '0);
+      zero_room <= write_push ? room_after : room_stay;
     end
   end
 

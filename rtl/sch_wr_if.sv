@@ -31,6 +31,15 @@ interface sch_wr_if
   logic        [ MemStrbW-1:0] w_strb;
   logic                        w_last;
 
+  // Write slot credit limit, a running count from the agent. It starts at the
+  // agent's outstanding limit and rises by every slot that comes free. The
+  // source charges two slots for each WrData or WrZero command it queues,
+  // because the agent may split it at a 4 KB boundary, and the agent gives
+  // the second back when the command leaves as a single burst.
+  localparam int SlotW = 6;
+
+  logic [SlotW-1:0] slot_limit;
+
   modport src(
       output cmd_valid,
       input cmd_ready,
@@ -43,7 +52,8 @@ interface sch_wr_if
       input w_ready,
       output w_data,
       output w_strb,
-      output w_last
+      output w_last,
+      input slot_limit
   );
   modport dst(
       input cmd_valid,
@@ -57,7 +67,8 @@ interface sch_wr_if
       output w_ready,
       input w_data,
       input w_strb,
-      input w_last
+      input w_last,
+      output slot_limit
   );
   modport mon(
       input cmd_valid,
@@ -71,7 +82,8 @@ interface sch_wr_if
       input w_ready,
       input w_data,
       input w_strb,
-      input w_last
+      input w_last,
+      input slot_limit
   );
 
 endinterface
