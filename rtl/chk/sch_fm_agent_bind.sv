@@ -35,6 +35,8 @@ bind sch_fm_agent sch_fm_agent_chk #(
     .wr_cmd_valid    (wr.cmd_valid),
     .wr_cmd_ready    (wr.cmd_ready),
     .wr_cmd_frame_end(wr.cmd_type == sch_pkg::WrFrameEnd),
+    .wr_cmd_write    (wr.cmd_type == sch_pkg::WrData || wr.cmd_type == sch_pkg::WrZero),
+    .wr_slot_limit   (wr.slot_limit),
     .wr_w_valid      (wr.w_valid),
     .wr_w_ready      (wr.w_ready),
     .rd_cmd_valid    (rd.cmd_valid),

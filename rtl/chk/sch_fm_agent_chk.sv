@@ -40,6 +40,8 @@ module sch_fm_agent_chk
     input logic                 wr_cmd_valid,
     input logic                 wr_cmd_ready,
     input logic                 wr_cmd_frame_end,
+    input logic                 wr_cmd_write,
+    input logic [          5:0] wr_slot_limit,
     input logic                 wr_w_valid,
     input logic                 wr_w_ready,
     input logic                 rd_cmd_valid,
@@ -242,6 +244,42 @@ module sch_fm_agent_chk
   assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == (beat_index
       == lengths[length_head]))
   else $error("%m: wlast at beat %0d of a %0d-beat burst", beat_index, lengths[length_head] + 1);
+
+  // ===========================================================================
+  // Write slot credits
+  // ===========================================================================
+
+  // The source charges two slots for every write command. The slots it then
+  // counts free never exceed those without an issued burst.
+  logic        [5:0] slots_charged;
+  logic signed [5:0] slots_free;
+  logic        [5:0] limit_before;
+
+  assign slots_free = wr_slot_limit - slots_charged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_charged <= '0;
+    end else begin
+      slots_charged <= slots_charged + (wr_cmd_valid && wr_cmd_ready && wr_cmd_write ? 6'd2 : 6'd0);
+    end
+    limit_before <= wr_slot_limit;
+  end
+
+  a_slot_limit_reset :
+  assert property (@(posedge clk) !rst_n |=> 32'(wr_slot_limit) == OUTSTANDING)
+  else $error("%m: slot limit %0d out of reset", wr_slot_limit);
+
+  a_slot_limit_sound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(slots_free) + int'(writes_open) + int'(awvalid) <= OUTSTANDING)
+  else $error("%m: %0d slots counted free with %0d writes open", slots_free, writes_open);
+
+  a_slot_limit_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> wr_slot_limit - limit_before <= 6'd2)
+  else $error("%m: slot limit moved from %0d to %0d", limit_before, wr_slot_limit);
 
   // ===========================================================================
   // Row interlock

@@ -50,7 +50,9 @@ bind sch_mux sch_mux_chk #(
 );
 
 bind sch_mux_comb sch_mux_comb_chk #(
-    .ROWS_IN_FLIGHT(ROWS_IN_FLIGHT)
+    .ROWS_IN_FLIGHT(ROWS_IN_FLIGHT),
+    .SLOT_W        (SLOT_W),
+    .RESERVE       (ZeroReserve)
 ) u_sch_mux_comb_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -75,7 +77,8 @@ bind sch_mux_comb sch_mux_comb_chk #(
     .beat_push      (beat_push),
     .beat_last      (beat.last),
     .rows_open      (32'(rows_open)),
-    .row_mark_sent  (choose_zero && zero_offer.kind == WrRowEnd)
+    .row_mark_sent  (choose_zero && zero_offer.kind == WrRowEnd),
+    .slot_limit     (slot_limit)
 );
 
 bind sch_mux_window sch_mux_window_chk #(

@@ -6,7 +6,9 @@ module sch_mux_comb_chk
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int ROWS_IN_FLIGHT = 2
+    parameter int ROWS_IN_FLIGHT = 2,
+    parameter int SLOT_W         = 6,
+    parameter int RESERVE        = 4
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -31,7 +33,8 @@ module sch_mux_comb_chk
     input logic                               beat_push,
     input logic                               beat_last,
     input int unsigned                        rows_open,
-    input logic                               row_mark_sent
+    input logic                               row_mark_sent,
+    input logic               [   SLOT_W-1:0] slot_limit
 );
 
   // bank modes, in the order of the combiner's enum
@@ -124,5 +127,57 @@ module sch_mux_comb_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       zero_push_valid && zero_kind == ZeroRowEnd |-> !short_valid)
   else $error("%m: row end queued before a short burst");
+
+  // ===========================================================================
+  // Write slots
+  // ===========================================================================
+
+  // The agent has eight write slots, and each write command is charged two
+  // until they come back. At most six commands wait unissued (two in the
+  // mux's command queue, two in the agent's command FIFO and one in each
+  // address stage), so at most twenty slots are charged.
+  localparam int Slots = 8;
+  localparam int MostCharged = 20;
+
+  logic        [SLOT_W-1:0] charged;
+  logic signed [SLOT_W-1:0] free;
+  logic                     write_push;
+  logic                     limit_valid;
+  logic        [SLOT_W-1:0] limit_before;
+
+  assign write_push = cmd_push && (cmd_kind == WrData || cmd_kind == WrZero);
+  assign free = slot_limit - charged;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charged     <= '0;
+      limit_valid <= 1'b0;
+    end else begin
+      charged      <= charged + (write_push ? SLOT_W'(2) : '0);
+      limit_valid  <= 1'b1;
+      limit_before <= slot_limit;
+    end
+  end
+
+  a_zero_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_push && cmd_kind == WrZero |-> free >= $signed(
+      SLOT_W'(RESERVE + 2)
+  ))
+  else $error("%m: zero fill sent with %0d write slots free", free);
+
+  a_slots_charged :
+  assert property (@(posedge clk) disable iff (!rst_n) free <= $signed(
+      SLOT_W'(Slots)
+  ) && free >= $signed(
+      SLOT_W'(Slots - MostCharged)
+  ))
+  else $error("%m: %0d write slots free against the agent's limit", free);
+
+  // Slots come back, at most a split refund and a response a clock.
+  a_limit_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      limit_valid |-> SLOT_W'(slot_limit - limit_before) <= SLOT_W'(2))
+  else $error("%m: slot limit moved from %0d to %0d", limit_before, slot_limit);
 
 endmodule
