@@ -29,6 +29,7 @@ module sch_mux_tb
   localparam int ScenarioContextReset = 12;
   localparam int ScenarioChroma = 13;
   localparam int ScenarioChromaShort = 14;
+  localparam int ScenarioZeroPace = 15;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -243,6 +244,17 @@ module sch_mux_tb
         last_w = 960;
         sr = 2;
       end
+      ScenarioZeroPace: begin
+        // wide slices that code to little beside an 8-pixel last slice, so
+        // that zero fills queue up while data still arrives
+        depth = 10;
+        bpp = 10;
+        slice_w = 1912;
+        slice_h = 2;
+        spr = 2;
+        last_w = 8;
+        sr = 3;
+      end
       ScenarioOverrun: begin
         slice_w = 64 + 8 * $urandom_range(4);
         slice_h = 2;
@@ -286,6 +298,12 @@ module sch_mux_tb
       ScenarioChromaShort: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileChromaShort] = 1;
+      end
+      ScenarioZeroPace: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileSparse] = 2;
+        mix.weight[ProfileTypical] = 1;
+        mix.spend = 0.6;
       end
       ScenarioOverrun: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
@@ -583,6 +601,171 @@ module sch_mux_tb
   endfunction
 
   // ===========================================================================
+  // Write slots of the memory agent
+  // ===========================================================================
+
+  // The agent holds up to four commands in order (its command FIFO and two
+  // address stages) and issues each as one burst, or two where it crosses a
+  // 4 KB page, while one of its eight slots is free. A slot comes back a
+  // memory round trip after the last beat of its burst, one response a clock.
+  // The limit rises by one for a command that leaves whole and by one for
+  // each response, one clock after the event, as the agent's does.
+  localparam int AgentSlots = 8;
+  localparam int AgentQueue = 4;
+  localparam int AgentStages = 3;
+  localparam int PageBeats = 256;
+  localparam int SlowLatency = 200;
+
+  typedef struct {
+    bit zero;
+    bit marker;
+    int bursts;
+    int beats[2];
+    int ready;
+  } agent_cmd_t;
+
+  typedef struct {
+    bit zero;
+    int done;
+    int data_end;
+  } agent_burst_t;
+
+  agent_cmd_t   agent_queue                    [$];
+  agent_burst_t agent_open                     [$];
+  int           agent_latency = AgentRoundTrip;
+  int           agent_limit = AgentSlots;
+  int           agent_w_end = 0;
+  int           agent_data_queued = 0;
+  int           agent_data_seen = 0;
+  int           agent_second = 0;
+  int           slot_charge_peak = 0;
+  int           zero_slots_peak = 0;
+  int           zero_ahead_peak = 0;
+  int           data_slot_waits = 0;
+  int           data_beside_fills = 0;
+
+  function automatic void agent_slots_reset();
+    agent_queue.delete();
+    agent_open.delete();
+    agent_limit = AgentSlots;
+    agent_w_end = int'(cycle);
+    agent_data_queued = 0;
+    agent_data_seen = 0;
+    agent_second = 0;
+  endfunction
+
+  function automatic int agent_zero_slots();
+    int held = 0;
+    foreach (agent_open[k]) if (agent_open[k].zero) held++;
+    foreach (agent_queue[k]) if (agent_queue[k].zero) held += 2;
+    // the second half of a split command that is under way
+    if (agent_queue.size() != 0 && agent_queue[0].zero && agent_second != 0) held--;
+    return held;
+  endfunction
+
+  function automatic void agent_slots_track();
+    int returned = 0;
+    int zero_held;
+    geometry geo = frames.size() != 0 ? frames[0].geo : null;
+
+    if (wr_if.w_valid && wr_if.w_ready) agent_data_seen++;
+
+    // one write response a clock, once its beats are out and the round trip
+    // has passed
+    foreach (agent_open[k]) begin
+      if (agent_open[k].data_end <= agent_data_seen && agent_open[k].done < 0) begin
+        agent_open[k].done = int'(cycle) + agent_latency;
+      end
+    end
+    for (int k = 0; k < agent_open.size(); k++) begin
+      if (agent_open[k].done >= 0 && agent_open[k].done <= int'(cycle)) begin
+        agent_open.delete(k);
+        returned++;
+        break;
+      end
+    end
+
+    // issue from the head of the queue
+    if (agent_queue.size() != 0 && agent_queue[0].ready <= int'(cycle)) begin
+      if (agent_queue[0].marker) begin
+        void'(agent_queue.pop_front());
+      end else if (agent_open.size() < AgentSlots) begin
+        agent_burst_t burst;
+        int beats = agent_queue[0].beats[agent_second];
+        burst.zero = agent_queue[0].zero;
+        burst.done = -1;
+        if (burst.zero) begin
+          agent_w_end = (agent_w_end > int'(cycle) ? agent_w_end : int'(cycle)) + beats;
+          burst.data_end = 0;
+          burst.done = agent_w_end + agent_latency;
+        end else begin
+          agent_data_queued += beats;
+          burst.data_end = agent_data_queued;
+        end
+        agent_open.push_back(burst);
+        if (agent_second + 1 == agent_queue[0].bursts) begin
+          if (agent_queue[0].bursts == 1) returned++;
+          void'(agent_queue.pop_front());
+          agent_second = 0;
+        end else begin
+          agent_second++;
+        end
+      end else if (!agent_queue[0].zero) begin
+        // a data command waits for a slot: count the fills that hold one
+        int fills = 0;
+        foreach (agent_open[k]) if (agent_open[k].zero) fills++;
+        data_slot_waits++;
+        if (fills > zero_ahead_peak) zero_ahead_peak = fills;
+        if (fills > AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
+          fail($sformatf("a data burst waits for a slot behind %0d zero fills", fills));
+        end
+      end else begin
+        fail("a zero fill waits for a write slot in the agent");
+      end
+    end
+
+    // accept a command
+    if (wr_if.cmd_valid && wr_if.cmd_ready) begin
+      agent_cmd_t command;
+      command.marker = !(wr_if.cmd_type == WrData || wr_if.cmd_type == WrZero);
+      command.zero = wr_if.cmd_type == WrZero;
+      command.ready = int'(cycle) + AgentStages;
+      command.bursts = 1;
+      command.beats[0] = int'(wr_if.cmd_len) + 1;
+      command.beats[1] = 0;
+      if (!command.marker && geo != null) begin
+        int start = (int'(wr_if.cmd_slice) * geo.slice_beats + int'(wr_if.cmd_beat)) % PageBeats;
+        if (start + int'(wr_if.cmd_len) >= PageBeats) begin
+          command.bursts   = 2;
+          command.beats[0] = PageBeats - start;
+          command.beats[1] = int'(wr_if.cmd_len) + 1 - command.beats[0];
+        end
+      end
+      if (!command.marker && !command.zero &&
+          agent_zero_slots() >= AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
+        data_beside_fills++;
+      end
+      agent_queue.push_back(command);
+    end
+
+    agent_limit += returned;
+
+    // the slots the mux has charged and not had back
+    if (AgentSlots - int'(u_dut.u_comb.slot_free) > slot_charge_peak) begin
+      slot_charge_peak = AgentSlots - int'(u_dut.u_comb.slot_free);
+    end
+    zero_held = agent_zero_slots();
+    if (zero_held > zero_slots_peak) zero_slots_peak = zero_held;
+    if (zero_held > AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
+      fail($sformatf("zero fills hold %0d write slots", zero_held));
+    end
+  endfunction
+
+  function automatic bit agent_full();
+    return agent_queue.size() >= AgentQueue;
+  endfunction
+
+  // ===========================================================================
   // Step driver
   // ===========================================================================
 
@@ -590,7 +773,8 @@ module sch_mux_tb
   function automatic void new_phase();
     if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
         SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset ||
-        SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
+        SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort ||
+        SCENARIO == ScenarioZeroPace) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -681,6 +865,7 @@ module sch_mux_tb
     beats.delete();
     agent_row.delete();
     agent_close.delete();
+    agent_slots_reset();
     drive_frame  = 0;
     step_pointer = 0;
     if (frames.size() != 0) begin
@@ -737,8 +922,9 @@ module sch_mux_tb
         step_if.valid = 1'b0;
       end
     end
-    wr_if.cmd_ready = chance(cmd_percent) && !agent_holds();
-    wr_if.w_ready   = chance(w_percent);
+    wr_if.cmd_ready  = chance(cmd_percent) && !agent_holds() && !agent_full();
+    wr_if.w_ready    = chance(w_percent);
+    wr_if.slot_limit = rst_n ? 6'(agent_limit) : 6'(AgentSlots);
   endtask
 
   // ===========================================================================
@@ -760,6 +946,7 @@ module sch_mux_tb
     end
     reset_seen = 1'b0;
     agent_track();
+    agent_slots_track();
     if (step_if.valid && step_if.ready) begin
       progress = 1'b1;
       if (int'(step_if.len[1]) == frames[drive_frame].geo.group_limit) heavy_steps++;
@@ -929,6 +1116,8 @@ module sch_mux_tb
     step_if.valid = 1'b0;
     wr_if.cmd_ready = 1'b0;
     wr_if.w_ready = 1'b0;
+    wr_if.slot_limit = 6'(AgentSlots);
+    if (SCENARIO == ScenarioZeroPace) agent_latency = SlowLatency;
     reset_left = 3;
     new_phase();
     frames.push_back(make_frame());
@@ -978,6 +1167,16 @@ module sch_mux_tb
         full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
+    $display(
+        "write slots: %0d charged at most, %0d held by zero fills at most, %0d data commands taken beside fills at that bound, %0d cycles with data waiting for a slot, %0d fills at most holding slots meanwhile",
+        slot_charge_peak, zero_slots_peak, data_beside_fills, data_slot_waits, zero_ahead_peak);
+    if (SCENARIO == ScenarioZeroPace) begin
+      if (data_beside_fills == 0) fail("no data command came while fills held their bound");
+      if (zero_slots_peak < AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
+        fail($sformatf("zero fills held at most %0d write slots, below the bound", zero_slots_peak
+             ));
+      end
+    end
     if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
     $display(
         "context store: %0d words written, %0d read, %0d cycles with a step waiting for its context",
