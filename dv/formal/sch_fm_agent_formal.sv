@@ -495,6 +495,78 @@ module sch_fm_agent_formal
   end
 
   // ===========================================================================
+  // Write slot credits
+  // ===========================================================================
+
+  // The source charges two slots for each write command. A command waiting
+  // in the agent holds both, a burst issued holds one, and the second half
+  // of a split command holds one of its command's two.
+  localparam int WrCmdW = $bits(sch_wr_cmd_e) + SliceIdxW + SliceRowW + BeatOffW + BurstLenW;
+
+  logic [       5:0] slots_charged;
+  logic [       3:0] writes_waiting;
+  logic [       3:0] writes_in_places;
+  logic              wr_write_taken;
+  logic              wr_command_issued;
+  logic [WrCmdW-1:0] wr_cmd_entry;
+  logic              wr_cmd_fifo_ok;
+
+  assign wr_write_taken = wr.cmd_valid && wr.cmd_ready
+      && (wr.cmd_type == WrData || wr.cmd_type == WrZero);
+  assign wr_command_issued = u_agent.u_wr.u_burst.burst_load && u_agent.u_wr.u_burst.burst_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slots_charged  <= '0;
+      writes_waiting <= '0;
+    end else begin
+      slots_charged  <= slots_charged + (wr_write_taken ? 6'd2 : 6'd0);
+      writes_waiting <= writes_waiting + 4'(wr_write_taken) - 4'(wr_command_issued);
+    end
+  end
+
+  // write commands in the command FIFO and the two address stages
+  always_comb begin
+    writes_in_places = 4'(u_agent.u_wr.u_burst.product_valid
+        && !u_agent.u_wr.u_burst.product_marker) + 4'(u_agent.u_wr.u_burst.item_valid
+        && !u_agent.u_wr.u_burst.item_marker);
+    for (int entry = 0; entry < 2; entry++) begin
+      wr_cmd_entry = entry == 0 ? u_agent.u_wr.u_cmd_fifo.out_data
+          : u_agent.u_wr.u_cmd_fifo.body[0];
+      if (entry < int'(u_agent.u_wr.u_cmd_fifo.count) && wr_cmd_entry[WrCmdW-1] == 1'b0) begin
+        writes_in_places = writes_in_places + 4'd1;
+      end
+    end
+  end
+
+  assign wr_cmd_fifo_ok = fifo_ok(
+      2,
+      int'(u_agent.u_wr.u_cmd_fifo.count),
+      u_agent.u_wr.u_cmd_fifo.out_valid,
+      int'(u_agent.u_wr.u_cmd_fifo.body_count),
+      int'(u_agent.u_wr.u_cmd_fifo.read_pointer),
+      int'(u_agent.u_wr.u_cmd_fifo.write_pointer)
+  );
+
+  if (GROUP == 0 || GROUP == 2) begin : g_slots
+    // The limit less the charges is exactly the slots that neither a burst
+    // nor a waiting command holds, so the source never counts a slot free
+    // that the agent still uses.
+    a_slot_credits :
+    assert property (@(posedge clk) !live || wr.slot_limit - slots_charged
+        == 6'(OUTSTANDING) - 6'(u_agent.u_wr.u_burst.pending) - 6'(2 * writes_waiting)
+        + 6'(u_agent.u_wr.u_burst.second));
+
+    // Helper invariants for induction
+    a_writes_waiting :
+    assert property (@(posedge clk) !live || writes_waiting == writes_in_places && wr_cmd_fifo_ok);
+
+    a_second_half :
+    assert property (@(posedge clk) !live || !u_agent.u_wr.u_burst.second
+        || u_agent.u_wr.u_burst.item_valid && !u_agent.u_wr.u_burst.item_marker);
+  end
+
+  // ===========================================================================
   // Burst form and 4 KB pages
   // ===========================================================================
 

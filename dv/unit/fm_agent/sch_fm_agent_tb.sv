@@ -125,61 +125,63 @@ module sch_fm_agent_tb #(
     bit                  last;
   } out_t;
 
-  wr_cmd_t     wr_cmd_q               [$];
-  beat_t       w_drive_q              [$];
-  beat_t       cmd_beat_q             [$];
-  rd_cmd_t     rd_cmd_q               [$];
-  burst_t      exp_aw_q               [$];
-  beat_t       exp_w_q                [$];
-  burst_t      exp_ar_q               [$];
-  out_t        exp_out_q              [$];
-  burst_t      slave_w_q              [$];
-  burst_t      b_q                    [$];
-  burst_t      r_q                    [$];
+  wr_cmd_t           wr_cmd_q               [$];
+  beat_t             w_drive_q              [$];
+  beat_t             cmd_beat_q             [$];
+  rd_cmd_t           rd_cmd_q               [$];
+  burst_t            exp_aw_q               [$];
+  beat_t             exp_w_q                [$];
+  burst_t            exp_ar_q               [$];
+  out_t              exp_out_q              [$];
+  burst_t            slave_w_q              [$];
+  burst_t            b_q                    [$];
+  burst_t            r_q                    [$];
 
   // ===========================================================================
   // Knobs and counters
   // ===========================================================================
 
-  int unsigned seed;
-  longint      cycle = 0;
-  int unsigned errors = 0;
+  int unsigned       seed;
+  longint            cycle = 0;
+  int unsigned       errors = 0;
 
-  int          aw_ready_pct = 100;
-  int          w_ready_pct = 100;
-  int          ar_ready_pct = 100;
-  int          b_start_pct = 100;
-  int          r_beat_pct = 100;
-  int          out_ready_pct = 100;
-  int          cmd_valid_pct = 100;
-  int          w_valid_pct = 100;
-  int          b_latency_min = 1;
-  int          b_latency_max = 1;
-  int          r_latency_min = 1;
-  int          r_latency_max = 1;
-  int          error_pct = 0;
-  int          defer_pct = 50;
-  int          ahead_pct = 50;
-  bit          random_strobes = 1'b0;
+  int                aw_ready_pct = 100;
+  int                w_ready_pct = 100;
+  int                ar_ready_pct = 100;
+  int                b_start_pct = 100;
+  int                r_beat_pct = 100;
+  int                out_ready_pct = 100;
+  int                cmd_valid_pct = 100;
+  int                w_valid_pct = 100;
+  int                b_latency_min = 1;
+  int                b_latency_max = 1;
+  int                r_latency_min = 1;
+  int                r_latency_max = 1;
+  int                error_pct = 0;
+  int                defer_pct = 50;
+  int                ahead_pct = 50;
+  bit                random_strobes = 1'b0;
 
-  int          writes_open = 0;
-  int          reads_open = 0;
-  int          max_writes_open = 0;
-  int          max_reads_open = 0;
-  int          split_bursts = 0;
-  int          resets = 0;
-  int          first_offers = 0;
-  int          wr_errors_sent = 0;
-  int          rd_errors_sent = 0;
-  int          wr_error_pulses = 0;
-  int          rd_error_pulses = 0;
-  int          dec_wait_cycles = 0;
-  int          frames_done = 0;
-  int          enc_frames_started = 0;
-  int          write_waits = 0;
-  int          aw_count = 0;
-  int          ar_count = 0;
-  int          out_beats = 0;
+  int                writes_open = 0;
+  int                reads_open = 0;
+  int                max_writes_open = 0;
+  int                max_reads_open = 0;
+  int                split_bursts = 0;
+  int                resets = 0;
+  logic        [5:0] slot_charges = '0;
+  int                slot_checks = 0;
+  int                first_offers = 0;
+  int                wr_errors_sent = 0;
+  int                rd_errors_sent = 0;
+  int                wr_error_pulses = 0;
+  int                rd_error_pulses = 0;
+  int                dec_wait_cycles = 0;
+  int                frames_done = 0;
+  int                enc_frames_started = 0;
+  int                write_waits = 0;
+  int                aw_count = 0;
+  int                ar_count = 0;
+  int                out_beats = 0;
 
   function automatic bit chance(input int percent);
     return int'($urandom() % 100) < percent;
@@ -694,6 +696,7 @@ module sch_fm_agent_tb #(
     dec_rows.delete();
     writes_open           = 0;
     reads_open            = 0;
+    slot_charges          = 6'd0;
     b_offered             = 1'b0;
     r_offered             = 1'b0;
     r_index               = 0;
@@ -771,6 +774,7 @@ module sch_fm_agent_tb #(
     // command port
     if (wr.cmd_valid && wr.cmd_ready) begin
       wr_cmd_taken = 1'b1;
+      if (wr.cmd_type == WrData || wr.cmd_type == WrZero) slot_charges += 6'd2;
       accept_wr(wr_cmd_q.pop_front());
     end
     if (wr.w_valid && wr.w_ready) begin
@@ -1093,11 +1097,19 @@ module sch_fm_agent_tb #(
         && !wr.cmd_valid && !rd.cmd_valid;
   endfunction
 
+  // Once the agent is quiet every write slot charged has come back.
   task automatic wait_quiet();
     do begin
       @(posedge clk);
     end while (!quiet());
     repeat (4) @(posedge clk);
+    if (rst_n && quiet()) begin
+      slot_checks++;
+      if (6'(wr.slot_limit - slot_charges) != 6'(OUTSTANDING)) begin
+        fail($sformatf("slot limit %0d after %0d slots charged, quiet", wr.slot_limit, slot_charges
+             ));
+      end
+    end
   endtask
 
   task automatic wait_until_row_started(input bit encoder, input int row);
@@ -1467,6 +1479,8 @@ module sch_fm_agent_tb #(
            rd_errors_sent
            ));
     end
+    $display("write slot checks with the agent quiet: %0d", slot_checks);
+    if (slot_checks == 0) fail("the write slot limit was never checked with the agent quiet");
     if (wr_error_pulses != wr_errors_sent || rd_error_pulses != rd_errors_sent) begin
       fail($sformatf(
            "error pulses %0d/%0d for %0d/%0d error responses",
