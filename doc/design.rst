@@ -126,7 +126,8 @@ Interface         From              To              Transfer unit and rate
                                                     0, one group per component), four per
                                                     block
 ``sch_wr_if``     mux               memory agent    Commands of up to 16 beats, one 128-bit
-                                                    beat with strobes per clock
+                                                    beat with strobes per clock, write slot
+                                                    credits back (section 7.7)
 ``sch_rd_if``     parser            memory agent    Commands of up to 16 beats, one 128-bit
                                                     beat per clock, tagged with the slice
                                                     column
@@ -426,10 +427,9 @@ At slice end the window zeroes the rest of the last line. The beats from the
 first one that holds no byte below the next slot up to the end of the slice
 region go into the zero queue (32 entries), which cuts them into 16-beat
 ``WrZero`` commands. The agent writes those beats as zeros with every strobe
-set, so no data crosses the write interface. Zero fills are sent at least 32
-clocks apart, because each holds one of the agent's eight outstanding bursts
-for a whole memory round trip and back-to-back fills would stall the data
-bursts behind them. The row mark (``WrRowEnd``) waits for the last short
+set, so no data crosses the write interface. A fill is sent whenever no
+data burst waits and the agent has write slots for it (section 7.7). The row
+mark (``WrRowEnd``) waits for the last short
 burst, so that it follows every write of the row, and the frame mark
 (``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
 only the fill and marks that its segment ends, one a clock, and the next
@@ -441,7 +441,59 @@ row mark. A segment that starts a third row waits. The agent tracks only four
 open rows and holds a write that would open a fifth, and that held write would
 otherwise block the row marks queued behind zero fills.
 
-7.7 Agent write side
+7.7 Write slot credits
+----------------------
+
+Each zero fill holds one of the agent's eight write slots from its address
+to its write response, a memory round trip, so fills must leave enough slots
+for the data that arrives meanwhile. The agent returns its slots to the mux
+as a running credit limit on ``sch_wr_if``, described in the following
+table.
+
+====================  =============  ============================================
+Signal                Direction      Meaning
+====================  =============  ============================================
+``slot_limit[5:0]``   agent to mux   Registered running count, eight out of
+                                     reset. It rises by one for each write
+                                     response and by one for each write command
+                                     that leaves the address stages as a single
+                                     burst, so by at most two a clock.
+====================  =============  ============================================
+
+The combiner charges two slots for every ``WrData`` and ``WrZero`` command it
+queues, because the agent splits a burst that crosses a 4 KB page into two.
+The slots free are the limit less the charges, modulo 64. They count every
+issued burst once and every command not yet issued twice, so they never
+exceed the slots that the agent really has free. A zero fill goes only if at
+least four slots stay free after its own two, and data bursts, short bursts
+and marks are never held for slots in the mux. The flag that allows a fill is
+registered, from the charges of the same clock and the limit of the clock
+before, which can only make it later. Fills then hold at most four slots, and
+at the moment a fill is sent four slots are free for data.
+
+The reserve of four covers the highest data rate. The combiner receives at
+most 40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst
+every 51 clocks. A data burst holds its slot from its address to its
+response. Its beats wait on the write data channel behind at most four fills
+(64 beats), then take 16 clocks, and the memory answers 40 cycles later, so
+with the address stages a slot comes back within about 125 clocks. In that
+time data issues at most three full bursts, and the fourth slot takes the
+flush at a segment end, a short burst or the second half of a split burst.
+A data burst therefore never waits for a slot that a fill holds. This holds
+for slices whose segments end less often than once in 125 clocks. Narrower
+slices flush more often, but they end a slice, and send its fill, only once
+per slice height, and their rate is shown by ``tb_throughput_64`` and
+``tb_throughput_72`` instead. A wait for a data slot of its own is covered by
+the window and the beat queue, which together hold 32 beats, about 100 clocks
+of input at the highest rate, so the balance FIFOs do not fill.
+
+Content that codes to little needs the most zero fills and leaves most slots
+to them. A flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices
+beside an 8-pixel slice needs 34 fills in the 960 clocks of a slice row, and
+four slots carry one fill about every 15 clocks. The encoder takes the frame
+at 4.000 pixels per clock (``make run-tb_throughput_1912_flat``).
+
+7.8 Agent write side
 --------------------
 
 The agent takes commands into a two-entry queue, passes them through the
@@ -449,7 +501,7 @@ interlock of section 9, and computes the burst address in three stages (the
 partial products of slice index and slice size, the beat address from
 FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
 bursts are outstanding. Write data passes a two-entry FIFO, and the write
-responses count the completed bursts.
+responses count the completed bursts and return the slots (section 7.7).
 
 8 Read Path
 ===========

@@ -273,6 +273,11 @@ following table.
        8-pixel slice needs 34 zero fills per slice row, 1,088 clocks at the
        fill spacing of 32 clocks against 960 clocks of input.
      - serious
-     - None yet. The encoder reaches 3.439 pixels per clock on this frame,
-       and the test is listed as a known issue.
-     - ``tb_throughput_1912_flat``
+     - The fixed spacing is gone. The agent returns its write slots to the
+       mux as a credit limit, and a zero fill goes whenever no data burst
+       waits and four slots stay free after it, so fills never hold more
+       than four of the eight slots. The Schorl-FBC Design Description,
+       section 7.7, gives the reserve and the rate it covers. The encoder
+       now takes the frame at 4.000 pixels per clock.
+     - ``tb_throughput_1912_flat``, ``mux_zero_pace`` (fills against a
+       memory of 200 cycles while data arrives), ``formal-sch_fm_agent``
