@@ -473,25 +473,27 @@ at the moment a fill is sent four slots are free for data.
 
 The reserve of four covers the highest data rate. The combiner receives at
 most 40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst
-every 51 clocks. A data burst holds its slot from its address to its
-response. Its beats wait on the write data channel behind at most four fills
-(64 beats), then take 16 clocks, and the memory answers 40 cycles later, so
-with the address stages a slot comes back within about 125 clocks. In that
-time data issues at most three full bursts, and the fourth slot takes the
-flush at a segment end, a short burst or the second half of a split burst.
-A data burst therefore never waits for a slot that a fill holds. This holds
-for slices whose segments end less often than once in 125 clocks. Narrower
-slices flush more often, but they end a slice, and send its fill, only once
-per slice height, and their rate is shown by ``tb_throughput_64`` and
-``tb_throughput_72`` instead. A wait for a data slot of its own is covered by
-the window and the beat queue, which together hold 32 beats, about 100 clocks
-of input at the highest rate, so the balance FIFOs do not fill.
+every 51 clocks. A data burst holds its slot from its address to its response.
+Its beats wait on the write data channel behind at most four fills (64 beats),
+then take 16 clocks, and the memory answers 40 cycles later, so with the
+address stages a slot comes back within about 125 clocks. In that time data
+issues at most three full bursts, and the fourth slot takes the flush at a
+segment end, a short burst or the second half of a split burst. At the memory
+latency of the requirements data therefore never needs more than the four
+slots that fills leave. This holds for slices whose segments end less often
+than once in 125 clocks. Narrower slices flush more often, but they end a
+slice, and send its fill, only once per slice height, and their rate is shown
+by ``tb_throughput_64`` and ``tb_throughput_72`` instead. A wait for a data
+slot of its own is covered by the window and the beat queue, which together
+hold 32 beats, about 100 clocks of input at the highest rate, so the balance
+FIFOs do not fill.
 
 Content that codes to little needs the most zero fills and leaves most slots
-to them. A flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices
-beside an 8-pixel slice needs 34 fills in the 960 clocks of a slice row, and
-four slots carry one fill about every 15 clocks. The encoder takes the frame
-at 4.000 pixels per clock (``make run-tb_throughput_1912_flat``).
+to them. A flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices beside
+an 8-pixel slice needs 34 fills in the 960 clocks of a slice row, and four
+slots carry one fill about every 15 clocks, so the fills of a slice row take
+about 510 of its clocks. The encoder takes the frame at 4.000 pixels per clock
+(``make run-tb_throughput_1912_flat``).
 
 7.8 Agent write side
 --------------------
