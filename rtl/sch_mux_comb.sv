@@ -328,26 +328,27 @@ module sch_mux_comb
 
   // A write command holds two of the agent's write slots until slot_limit
   // gives them back. A zero fill goes only if ZeroReserve slots stay free
-  // after its own two, because it holds its slots for a memory round trip and
-  // the data bursts that come meanwhile need the rest. The flag is registered
-  // from this clock's push and the limit one clock old, which only errs low.
-  localparam int ZeroReserve = 4;
+  // after its own two, so a data burst always finds a slot, and it never waits
+  // for one in the agent ahead of the data. The flag is registered from this
+  // clock's push and the limit one clock old, which only errs low.
+  localparam int ZeroReserve = 2;
   localparam int ZeroRoom = ZeroReserve + 2;
 
-  logic        [SLOT_W-1:0] slot_used;
-  logic signed [SLOT_W-1:0] slot_free;
-  logic                     write_push;
-  logic                     room_stay;
-  logic                     room_after;
-  logic                     zero_room;
-  logic                     zero_ready;
+  logic        [   SLOT_W-1:0] slot_used;
+  logic signed [   SLOT_W-1:0] slot_free;
+  logic                        write_push;
+  logic                        room_stay;
+  logic                        room_after;
+  logic                        zero_room;
+  logic        [BurstLenW-1:0] zero_gap;
+  logic                        zero_ready;
 
   assign slot_free = slot_limit - slot_used;
   assign write_push = choose_flush || choose_run || choose_short ||
       (choose_zero && zero_offer.kind == WrZero);
   assign room_stay = slot_free >= $signed(SLOT_W'(ZeroRoom));
   assign room_after = slot_free >= $signed(SLOT_W'(ZeroRoom + 2));
-  assign zero_ready = zero_room || zero_offer.kind != WrZero;
+  assign zero_ready = zero_room && zero_gap == '0 || zero_offer.kind != WrZero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -356,6 +357,19 @@ module sch_mux_comb
     end else begin
       slot_used <= slot_used + (write_push ? SLOT_W'(2) : '0);
       zero_room <= write_push ? room_after : room_stay;
+    end
+  end
+
+  // The agent writes the beats of a fill on the data channel, one a clock. The
+  // next fill waits until those beats can have left, so that fills alone
+  // never keep the channel busy for longer than one fill.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_gap <= '0;
+    end else if (choose_zero && zero_offer.kind == WrZero) begin
+      zero_gap <= zero_offer.len;
+    end else if (zero_gap != '0) begin
+      zero_gap <= zero_gap - 1'b1;
     end
   end
 
