@@ -174,6 +174,28 @@ module sch_mux_comb_chk
   ))
   else $error("%m: %0d write slots free against the agent's limit", free);
 
+  // A fill follows the one before once its beats can have left.
+  logic       zero_seen;
+  logic [4:0] zero_clocks;
+  logic [4:0] zero_beats_before;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_seen <= 1'b0;
+    end else if (cmd_push && cmd_kind == WrZero) begin
+      zero_seen         <= 1'b1;
+      zero_clocks       <= 5'd1;
+      zero_beats_before <= 5'(cmd_len) + 5'd1;
+    end else if (zero_clocks != 5'd31) begin
+      zero_clocks <= zero_clocks + 5'd1;
+    end
+  end
+
+  a_zero_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_push && cmd_kind == WrZero && zero_seen |-> zero_clocks >= zero_beats_before)
+  else $error("%m: zero fill %0d clocks after one of %0d beats", zero_clocks, zero_beats_before);
+
   // Slots come back, at most a split refund and a response a clock.
   a_limit_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
