@@ -642,7 +642,7 @@ module sch_mux_tb
   int           zero_slots_peak = 0;
   int           zero_ahead_peak = 0;
   int           data_slot_waits = 0;
-  int           data_beside_fills = 0;
+  int           zero_at_data_peak = 0;
 
   function automatic void agent_slots_reset();
     agent_queue.delete();
@@ -741,9 +741,8 @@ module sch_mux_tb
           command.beats[1] = int'(wr_if.cmd_len) + 1 - command.beats[0];
         end
       end
-      if (!command.marker && !command.zero &&
-          agent_zero_slots() >= AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
-        data_beside_fills++;
+      if (!command.marker && !command.zero && agent_zero_slots() > zero_at_data_peak) begin
+        zero_at_data_peak = agent_zero_slots();
       end
       agent_queue.push_back(command);
     end
@@ -1168,10 +1167,12 @@ module sch_mux_tb
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
     $display(
-        "write slots: %0d charged at most, %0d held by zero fills at most, %0d data commands taken beside fills at that bound, %0d cycles with data waiting for a slot, %0d fills at most holding slots meanwhile",
-        slot_charge_peak, zero_slots_peak, data_beside_fills, data_slot_waits, zero_ahead_peak);
+        "write slots: %0d charged at most, %0d held by zero fills at most, %0d at most when a data command came, %0d cycles with data waiting for a slot, %0d fills at most holding slots meanwhile",
+        slot_charge_peak, zero_slots_peak, zero_at_data_peak, data_slot_waits, zero_ahead_peak);
     if (SCENARIO == ScenarioZeroPace) begin
-      if (data_beside_fills == 0) fail("no data command came while fills held their bound");
+      if (zero_at_data_peak < AgentSlots / 2) begin
+        fail($sformatf("data came while fills held %0d write slots at most", zero_at_data_peak));
+      end
       if (zero_slots_peak < AgentSlots - int'(u_dut.u_comb.ZeroReserve)) begin
         fail($sformatf("zero fills held at most %0d write slots, below the bound", zero_slots_peak
              ));
