@@ -463,37 +463,44 @@ Signal                Direction      Meaning
 The combiner charges two slots for every ``WrData`` and ``WrZero`` command it
 queues, because the agent splits a burst that crosses a 4 KB page into two.
 The slots free are the limit less the charges, modulo 64. They count every
-issued burst once and every command not yet issued twice, so they never
-exceed the slots that the agent really has free. A zero fill goes only if at
-least four slots stay free after its own two, and data bursts, short bursts
-and marks are never held for slots in the mux. The flag that allows a fill is
-registered, from the charges of the same clock and the limit of the clock
-before, which can only make it later. Fills then hold at most four slots, and
-at the moment a fill is sent four slots are free for data.
+issued burst once and every command not yet issued twice, so they never exceed
+the slots that the agent really has free. A zero fill goes only if at least
+two slots stay free after its own two. Data bursts, short bursts and marks are
+never held for slots in the mux. The flag that allows a fill is registered,
+from the charges of the same clock and the limit of the clock before, which
+can only make it later. A fill therefore never waits for a slot inside the
+agent, where it would hold up the data commands behind it, and at the moment a
+fill is sent a data burst finds a slot, split or not. Fills hold at most six
+slots.
 
-The reserve of four covers the highest data rate. The combiner receives at
-most 40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst
-every 51 clocks. A data burst holds its slot from its address to its response.
-Its beats wait on the write data channel behind at most four fills (64 beats),
-then take 16 clocks, and the memory answers 40 cycles later, so with the
-address stages a slot comes back within about 125 clocks. In that time data
-issues at most three full bursts, and the fourth slot takes the flush at a
-segment end, a short burst or the second half of a split burst. At the memory
-latency of the requirements data therefore never needs more than the four
-slots that fills leave. This holds for slices whose segments end less often
-than once in 125 clocks. Narrower slices flush more often, but they end a
-slice, and send its fill, only once per slice height, and their rate is shown
-by ``tb_throughput_64`` and ``tb_throughput_72`` instead. A wait for a data
-slot of its own is covered by the window and the beat queue, which together
+The agent writes the beats of a fill on the write data channel, one a clock,
+ahead of any data burst issued after it. A fill of n beats is therefore
+followed by the next fill no earlier than n clocks later, so that fills alone
+occupy the channel for at most one fill at a time and a data beat waits behind
+at most 16 beats of zeros.
+
+The reserve covers the data at its highest rate. The combiner receives at most
+40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst every 51
+clocks. A data burst holds its slot from its address to its response: at most
+16 clocks behind a fill, 16 clocks for its own beats, the memory latency of 40
+cycles and the address stages, about 77 clocks in all. At most two full data
+bursts are then outstanding, and the two slots of the reserve take them, or
+one burst split at 4 KB. Between fills data takes every slot that comes free.
+A wait for a slot is covered by the window and the beat queue, which together
 hold 32 beats, about 100 clocks of input at the highest rate, so the balance
-FIFOs do not fill.
+FIFOs do not fill. The argument counts full bursts. Flush bursts come once per
+segment, and slices narrow enough to end a segment more often than once in 77
+clocks end a slice, and send its fill, only once per slice height. Their rate
+is shown by ``tb_throughput_64`` and ``tb_throughput_72`` instead.
 
-Content that codes to little needs the most zero fills and leaves most slots
-to them. A flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices beside
-an 8-pixel slice needs 34 fills in the 960 clocks of a slice row, and four
-slots carry one fill about every 15 clocks, so the fills of a slice row take
-about 510 of its clocks. The encoder takes the frame at 4.000 pixels per clock
-(``make run-tb_throughput_1912_flat``).
+A larger reserve starves the fills while data holds slots. The row mark waits
+behind the fills of its row, and a segment that would open a third slice row
+waits for the mark (section 7.6), so the reserve is kept to one burst. Content
+that codes to little needs the most fills and leaves most slots to them. A
+flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices beside an 8-pixel
+slice needs 34 fills in the 960 clocks of a slice row, which take about 550 of
+its clocks at one fill per 16 clocks. The encoder takes the frame at 4.000
+pixels per clock (``make run-tb_throughput_1912_flat``).
 
 7.8 Agent write side
 --------------------

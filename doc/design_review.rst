@@ -274,10 +274,11 @@ following table.
        fill spacing of 32 clocks against 960 clocks of input.
      - serious
      - The fixed spacing is gone. The agent returns its write slots to the
-       mux as a credit limit, and a zero fill goes whenever no data burst
-       waits and four slots stay free after it, so fills never hold more
-       than four of the eight slots. The Schorl-FBC Design Description,
-       section 7.7, gives the reserve and the rate it covers. The encoder
-       now takes the frame at 4.000 pixels per clock.
+       mux as a credit limit. A zero fill goes whenever no data burst
+       waits, two slots stay free after it and the beats of the fill before
+       can have left the write data channel. Fills never hold more than six
+       of the eight slots nor wait for one in the agent. The Schorl-FBC
+       Design Description, section 7.7, gives the reserve and the rate it
+       covers. The encoder now takes the frame at 4.000 pixels per clock.
      - ``tb_throughput_1912_flat``, ``mux_zero_pace`` (fills against a
        memory of 200 cycles while data arrives), ``formal-sch_fm_agent``
