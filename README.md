@@ -117,11 +117,6 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
   than the mux's eight-line window behind Co, and forced bursts then hold
   the coder for 14 clocks. No top-level throughput test shows a loss, but
   four pixels per clock is not assured on every content.
-* A flat 10-bit frame at 10 bpp with 1912-pixel slices beside an 8-pixel
-  slice codes so few bits that each slice row needs 34 zero fills, while the
-  mux issues zero fills at least 32 clocks apart. The encoder then reaches
-  3.439 pixels per clock (`tb_throughput_1912_flat`). Zero fills issued
-  whenever no data burst waits would remove the limit.
 * At the cost cap of 10 bpp a block's data alone fills the 128-bit write
   channel, so a long run of such blocks beside zero fills could exceed it.
   This was found by reasoning, and no test shows it.
