@@ -328,8 +328,8 @@ module sch_mux_comb
 
   // A write command holds two of the agent's write slots until slot_limit
   // gives them back. A zero fill goes only if ZeroReserve slots stay free
-  // after its own two, so a data burst always finds a slot, and it never waits
-  // for one in the agent ahead of the data. The flag is registered from this
+  // after its own two, so it never waits for a slot in the agent ahead of the
+  // data, and the next data burst finds one. The flag is registered from this
   // clock's push and the limit one clock old, which only errs low.
   localparam int ZeroReserve = 2;
   localparam int ZeroRoom = ZeroReserve + 2;

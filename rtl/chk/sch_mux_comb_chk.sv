@@ -8,7 +8,7 @@ module sch_mux_comb_chk
 #(
     parameter int ROWS_IN_FLIGHT = 2,
     parameter int SLOT_W         = 6,
-    parameter int RESERVE        = 4
+    parameter int RESERVE        = 2
 ) (
     input logic                               clk,
     input logic                               rst_n,
