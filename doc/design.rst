@@ -476,8 +476,8 @@ slots.
 The agent writes the beats of a fill on the write data channel, one a clock,
 ahead of any data burst issued after it. A fill of n beats is therefore
 followed by the next fill no earlier than n clocks later, so that fills alone
-occupy the channel for at most one fill at a time and a data beat waits behind
-at most 16 beats of zeros.
+occupy the channel for at most one fill at a time. Unless data beats hold up
+the channel, a data burst then waits behind at most 16 beats of zeros.
 
 The reserve covers the data at its highest rate. The combiner receives at most
 40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst every 51
