@@ -471,7 +471,9 @@ from the charges of the same clock and the limit of the clock before, which
 can only make it later. A fill therefore never waits for a slot inside the
 agent, where it would hold up the data commands behind it, and at the moment a
 fill is sent a data burst finds a slot, split or not. Fills hold at most six
-slots.
+slots. The agent's proofs show that the slots free never exceed its own, and
+that a fill sent with two slots free never waits for one (``make
+formal-sch_fm_agent.outstanding formal-sch_fm_agent.zero_credit``).
 
 The agent writes the beats of a fill on the write data channel, one a clock,
 ahead of any data burst issued after it. A fill of n beats is therefore

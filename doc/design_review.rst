@@ -282,4 +282,5 @@ following table.
        covers. The encoder now takes the frame at 4.000 pixels per clock.
      - ``tb_throughput_1912_flat``, ``mux_zero_pace`` (fills against a
        memory of 200 cycles while data arrives),
-       ``formal-sch_fm_agent.outstanding``
+       ``formal-sch_fm_agent.outstanding``,
+       ``formal-sch_fm_agent.zero_credit``

@@ -35,7 +35,8 @@ interface sch_wr_if
   // agent's outstanding limit and rises by every slot that comes free. The
   // source charges two slots for each WrData or WrZero command it queues,
   // because the agent may split it at a 4 KB boundary, and the agent gives
-  // the second back when the command leaves as a single burst.
+  // the second back when the command leaves as a single burst. A WrZero goes
+  // only while two slots are free for it, so it never waits for a slot.
   localparam int SlotW = 6;
 
   logic [SlotW-1:0] slot_limit;

@@ -11,7 +11,8 @@ FORMAL_BUILD  = $(BUILD)/formal
 FORMAL_PROOFS := \
   sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8 sch_fifo.depth32 \
   sch_fm_agent.rows sch_fm_agent.outstanding sch_fm_agent.pages sch_fm_agent.write_data \
-  sch_fm_agent.read_data sch_fm_agent.addresses sch_mux_zero.depth2 sch_mux_zero.depth4
+  sch_fm_agent.read_data sch_fm_agent.addresses sch_fm_agent.zero_credit sch_mux_zero.depth2 \
+  sch_mux_zero.depth4
 
 .PHONY: formal
 

@@ -13,6 +13,7 @@ pages
 write_data
 read_data
 addresses
+zero_credit
 
 [options]
 ~addresses: mode prove
@@ -31,6 +32,7 @@ pages: read_slang -G GROUP=3 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 write_data: read_slang -G GROUP=4 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 read_data: read_slang -G GROUP=5 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 addresses: read_slang -G GROUP=6 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
+zero_credit: read_slang -G GROUP=7 --top sch_fm_agent_formal -f sch_fm_agent_formal.f
 prep -top sch_fm_agent_formal
 
 [files]

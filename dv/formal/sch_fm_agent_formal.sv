@@ -468,7 +468,7 @@ module sch_fm_agent_formal
   // Outstanding bursts
   // ===========================================================================
 
-  if (GROUP == 0 || GROUP == 2 || GROUP == 4 || GROUP == 5) begin : g_outstanding
+  if (GROUP == 0 || GROUP == 2 || GROUP == 4 || GROUP == 5 || GROUP == 7) begin : g_outstanding
     a_writes_open :
     assert property (@(posedge clk) !live || writes_open <= 8'(OUTSTANDING));
 
@@ -548,7 +548,7 @@ module sch_fm_agent_formal
       int'(u_agent.u_wr.u_cmd_fifo.write_pointer)
   );
 
-  if (GROUP == 0 || GROUP == 2) begin : g_slots
+  if (GROUP == 0 || GROUP == 2 || GROUP == 7) begin : g_slots
     // The limit less the charges is exactly the slots that neither a burst
     // nor a waiting command holds, so the source never counts a slot free
     // that the agent still uses.
@@ -564,6 +564,63 @@ module sch_fm_agent_formal
     a_second_half :
     assert property (@(posedge clk) !live || !u_agent.u_wr.u_burst.second
         || u_agent.u_wr.u_burst.item_valid && !u_agent.u_wr.u_burst.item_marker);
+  end
+
+  // ===========================================================================
+  // Zero fills and write slots
+  // ===========================================================================
+
+  // Proven apart, because it assumes that the source sends a zero fill only
+  // while two slots are free for it, as the mux does.
+  if (GROUP == 7) begin : g_zero_credit
+    localparam int Places = 4;
+
+    logic signed [       5:0] source_free;
+    logic        [Places-1:0] place_write;
+    logic        [Places-1:0] place_zero;
+    logic        [       3:0] writes_to    [Places];
+    logic                     zero_room_ok;
+
+    assign source_free = wr.slot_limit - slots_charged;
+
+    always_comb begin
+      if (live && wr_cmd_valid && wr_cmd_type == WrZero) begin
+        assume (source_free >= 6'sd2);
+      end
+    end
+
+    // the address stages and the command FIFO, oldest first
+    always_comb begin
+      place_write[0] = u_agent.u_wr.u_burst.item_valid && !u_agent.u_wr.u_burst.item_marker;
+      place_zero[0]  = place_write[0] && u_agent.u_wr.u_burst.item_side[0];
+      place_write[1] = u_agent.u_wr.u_burst.product_valid && !u_agent.u_wr.u_burst.product_marker;
+      place_zero[1]  = place_write[1] && u_agent.u_wr.u_burst.product_side[0];
+      for (int entry = 0; entry < 2; entry++) begin
+        logic [WrCmdW-1:0] bits;
+        bits = entry == 0 ? u_agent.u_wr.u_cmd_fifo.out_data : u_agent.u_wr.u_cmd_fifo.body[0];
+        place_write[2+entry] = entry < int'(u_agent.u_wr.u_cmd_fifo.count)
+            && bits[WrCmdW-1] == 1'b0;
+        place_zero[2+entry] = place_write[2+entry] && bits[WrCmdW-2];
+      end
+      zero_room_ok = 1'b1;
+      for (int place = 0; place < Places; place++) begin
+        writes_to[place] = (place == 0 ? 4'd0 : writes_to[place-1]) + 4'(place_write[place]);
+        if (place_zero[place] && 32'(u_agent.u_wr.u_burst.pending) + 2 * 32'(writes_to[place])
+            - 32'(u_agent.u_wr.u_burst.second) > OUTSTANDING) begin
+          zero_room_ok = 1'b0;
+        end
+      end
+    end
+
+    // A zero fill in the split stage always has a credit, so it never holds
+    // up the data commands behind it.
+    a_zero_credit :
+    assert property (@(posedge clk) !live || !place_zero[0] || u_agent.u_wr.u_burst.credit);
+
+    // Helper invariant for induction: the bursts issued and the writes up to
+    // each waiting zero fill fit the slots.
+    a_zero_room :
+    assert property (@(posedge clk) !live || zero_room_ok);
   end
 
   // ===========================================================================
