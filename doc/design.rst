@@ -126,7 +126,8 @@ Interface         From              To              Transfer unit and rate
                                                     0, one group per component), four per
                                                     block
 ``sch_wr_if``     mux               memory agent    Commands of up to 16 beats, one 128-bit
-                                                    beat with strobes per clock
+                                                    beat with strobes per clock, write slot
+                                                    credits back (section 7.7)
 ``sch_rd_if``     parser            memory agent    Commands of up to 16 beats, one 128-bit
                                                     beat per clock, tagged with the slice
                                                     column
@@ -426,10 +427,9 @@ At slice end the window zeroes the rest of the last line. The beats from the
 first one that holds no byte below the next slot up to the end of the slice
 region go into the zero queue (32 entries), which cuts them into 16-beat
 ``WrZero`` commands. The agent writes those beats as zeros with every strobe
-set, so no data crosses the write interface. Zero fills are sent at least 32
-clocks apart, because each holds one of the agent's eight outstanding bursts
-for a whole memory round trip and back-to-back fills would stall the data
-bursts behind them. The row mark (``WrRowEnd``) waits for the last short
+set, so no data crosses the write interface. A fill is sent whenever no
+data burst waits and the agent has write slots for it (section 7.7). The row
+mark (``WrRowEnd``) waits for the last short
 burst, so that it follows every write of the row, and the frame mark
 (``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
 only the fill and marks that its segment ends, one a clock, and the next
@@ -441,7 +441,70 @@ row mark. A segment that starts a third row waits. The agent tracks only four
 open rows and holds a write that would open a fifth, and that held write would
 otherwise block the row marks queued behind zero fills.
 
-7.7 Agent write side
+7.7 Write slot credits
+----------------------
+
+Each zero fill holds one of the agent's eight write slots from its address
+to its write response, a memory round trip, so fills must leave enough slots
+for the data that arrives meanwhile. The agent returns its slots to the mux
+as a running credit limit on ``sch_wr_if``, described in the following
+table.
+
+====================  =============  ============================================
+Signal                Direction      Meaning
+====================  =============  ============================================
+``slot_limit[5:0]``   agent to mux   Registered running count, eight out of
+                                     reset. It rises by one for each write
+                                     response and by one for each write command
+                                     that leaves the address stages as a single
+                                     burst, so by at most two a clock.
+====================  =============  ============================================
+
+The combiner charges two slots for every ``WrData`` and ``WrZero`` command it
+queues, because the agent splits a burst that crosses a 4 KB page into two.
+The slots free are the limit less the charges, modulo 64. They count every
+issued burst once and every command not yet issued twice, so they never exceed
+the slots that the agent really has free. A zero fill goes only if at least
+two slots stay free after its own two. Data bursts, short bursts and marks are
+never held for slots in the mux. The flag that allows a fill is registered,
+from the charges of the same clock and the limit of the clock before, which
+can only make it later. A fill therefore never waits for a slot inside the
+agent, where it would hold up the data commands behind it, and at the moment a
+fill is sent a data burst finds a slot, split or not. Fills hold at most six
+slots. The agent's proofs show that the slots free never exceed its own, and
+that a fill sent with two slots free never waits for one (``make
+formal-sch_fm_agent.outstanding formal-sch_fm_agent.zero_credit``).
+
+The agent writes the beats of a fill on the write data channel, one a clock,
+ahead of any data burst issued after it. A fill of n beats is therefore
+followed by the next fill no earlier than n clocks later, so that fills alone
+occupy the channel for at most one fill at a time. Unless data beats hold up
+the channel, a data burst then waits behind at most 16 beats of zeros.
+
+The reserve covers the data at its highest rate. The combiner receives at most
+40 bits a clock (four pixels at 10 bpp), which fills a 16-beat burst every 51
+clocks. A data burst holds its slot from its address to its response: at most
+16 clocks behind a fill, 16 clocks for its own beats, the memory latency of 40
+cycles and the address stages, about 77 clocks in all. At most two full data
+bursts are then outstanding, and the two slots of the reserve take them, or
+one burst split at 4 KB. Between fills data takes every slot that comes free.
+A wait for a slot is covered by the window and the beat queue, which together
+hold 32 beats, about 100 clocks of input at the highest rate, so the balance
+FIFOs do not fill. The argument counts full bursts. Flush bursts come once per
+segment, and slices narrow enough to end a segment more often than once in 77
+clocks end a slice, and send its fill, only once per slice height. Their rate
+is shown by ``tb_throughput_64`` and ``tb_throughput_72`` instead.
+
+A larger reserve starves the fills while data holds slots. The row mark waits
+behind the fills of its row, and a segment that would open a third slice row
+waits for the mark (section 7.6), so the reserve is kept to one burst. Content
+that codes to little needs the most fills and leaves most slots to them. A
+flat 10-bit 1920x1080 frame at 10 bpp with 1912-pixel slices beside an 8-pixel
+slice needs 34 fills in the 960 clocks of a slice row, which take about 550 of
+its clocks at one fill per 16 clocks. The encoder takes the frame at 4.000
+pixels per clock (``make run-tb_throughput_1912_flat``).
+
+7.8 Agent write side
 --------------------
 
 The agent takes commands into a two-entry queue, passes them through the
@@ -449,7 +512,7 @@ interlock of section 9, and computes the burst address in three stages (the
 partial products of slice index and slice size, the beat address from
 FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
 bursts are outstanding. Write data passes a two-entry FIFO, and the write
-responses count the completed bursts.
+responses count the completed bursts and return the slots (section 7.7).
 
 8 Read Path
 ===========
