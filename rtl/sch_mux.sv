@@ -7,7 +7,7 @@ module sch_mux
   import sch_mux_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int WINDOW_LINES  = 8,
+    parameter int WINDOW_LINES  = 10,
     parameter int BALANCE_DEPTH = 16,
     parameter int SEGMENT_DEPTH = 8,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,

@@ -6,7 +6,7 @@ module sch_mux_comb
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int WINDOW_LINES   = 8,
+    parameter int WINDOW_LINES   = 10,
     parameter int ROWS_IN_FLIGHT = 2
 ) (
     input  logic                                                        clk,
@@ -64,24 +64,24 @@ module sch_mux_comb
   // Window banks
   // ===========================================================================
 
-  bank_mode_e                                              mode           [Banks];
-  logic                                                    current;
-  logic       [   Banks-1:0]                               bank_open;
-  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_write;
-  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_below;
-  logic       [   Banks-1:0][ SubCount-1:0][PortWords-1:0] bank_above;
-  logic       [   Banks-1:0]                               bank_zero;
-  logic       [   Banks-1:0]                               bank_advance;
-  logic       [   Banks-1:0][ MemDataW-1:0]                bank_data;
-  logic       [   Banks-1:0][ MemStrbW-1:0]                bank_strb;
-  logic       [   Banks-1:0][ BeatOffW-1:0]                bank_head;
-  logic       [   Banks-1:0][LinePartW-1:0]                bank_part;
-  logic       [   Banks-1:0]                               bank_full;
-  logic       [   Banks-1:0]                               bank_top_valid;
-  logic       [   Banks-1:0][    SlotW-1:0]                bank_top;
-  logic       [SubCount-1:0][PortWords-1:0][    SlotW-1:0] port_slot;
-  logic       [SubCount-1:0][PortWords-1:0][    WordW-1:0] port_word;
-  logic       [SubCount-1:0][PortWords-1:0]                port_place;
+  bank_mode_e                                                mode           [Banks];
+  logic                                                      current;
+  logic       [   Banks-1:0]                                 bank_open;
+  logic       [   Banks-1:0][   SubCount-1:0][PortWords-1:0] bank_write;
+  logic       [   Banks-1:0][   SubCount-1:0][PortWords-1:0] bank_below;
+  logic       [   Banks-1:0][   SubCount-1:0][PortWords-1:0] bank_above;
+  logic       [   Banks-1:0]                                 bank_zero;
+  logic       [   Banks-1:0]                                 bank_advance;
+  logic       [   Banks-1:0][   MemDataW-1:0]                bank_data;
+  logic       [   Banks-1:0][   MemStrbW-1:0]                bank_strb;
+  logic       [   Banks-1:0][   BeatOffW-1:0]                bank_head;
+  logic       [   Banks-1:0]                                 bank_full;
+  logic       [   Banks-1:0][BurstCountW-1:0]                bank_run;
+  logic       [   Banks-1:0]                                 bank_top_valid;
+  logic       [   Banks-1:0][      SlotW-1:0]                bank_top;
+  logic       [SubCount-1:0][  PortWords-1:0][    SlotW-1:0] port_slot;
+  logic       [SubCount-1:0][  PortWords-1:0][    WordW-1:0] port_word;
+  logic       [SubCount-1:0][  PortWords-1:0]                port_place;
 
   for (genvar b = 0; b < Banks; b++) begin : g_bank
     assign bank_write[b] = (current == 1'(b)) ? port_place : '0;
@@ -99,13 +99,13 @@ module sch_mux_comb
         .port_below(bank_below[b]),
         .port_above(bank_above[b]),
         .zero_mark (bank_zero[b]),
-        .zero_index(seg.slot[$clog2(WINDOW_LINES)+LineSlotW-1:0]),
+        .zero_slot (seg.slot),
         .advance   (bank_advance[b]),
         .head_data (bank_data[b]),
         .head_strb (bank_strb[b]),
         .head_beat (bank_head[b]),
-        .head_part (bank_part[b]),
         .run_full  (bank_full[b]),
+        .run_beats (bank_run[b]),
         .top_valid (bank_top_valid[b]),
         .top_slot  (bank_top[b])
     );
@@ -321,8 +321,7 @@ module sch_mux_comb
   assign flush_span = flush_end - bank_head[flush_bank];
   assign flush_beats = (flush_span >= BeatOffW'(BurstBeats - 1)) ? BurstCountW'(BurstBeats) :
       BurstCountW'(flush_span + 1'b1);
-  assign run_beats = bank_full[current] ? BurstCountW'(BurstBeats) :
-      BurstCountW'(BeatsPerLine) - BurstCountW'(bank_part[current]);
+  assign run_beats = bank_run[current];
 
   // Zero fills are spaced out, because each holds one of the agent's eight
   // outstanding writes for a whole memory round trip. Back to back they would

@@ -6,41 +6,46 @@ module sch_mux_window
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int LINES = 8
+    parameter int LINES = 10
 ) (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
-    input  logic                                                         open,
-    input  logic [                  SlotW-1:0]                           open_slot,
-    input  logic [               SubCount-1:0][PortWords-1:0]            port_write,
-    input  logic [               SubCount-1:0][PortWords-1:0][SlotW-1:0] port_slot,
-    input  logic [               SubCount-1:0][PortWords-1:0][WordW-1:0] port_word,
-    output logic [               SubCount-1:0][PortWords-1:0]            port_below,
-    output logic [               SubCount-1:0][PortWords-1:0]            port_above,
-    input  logic                                                         zero_mark,
-    input  logic [$clog2(LINES)+LineSlotW-1:0]                           zero_index,
-    input  logic                                                         advance,
-    output logic [               MemDataW-1:0]                           head_data,
-    output logic [               MemStrbW-1:0]                           head_strb,
-    output logic [               BeatOffW-1:0]                           head_beat,
-    output logic [              LinePartW-1:0]                           head_part,
-    output logic                                                         run_full,
-    output logic                                                         top_valid,
-    output logic [                  SlotW-1:0]                           top_slot
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    input  logic                                             open,
+    input  logic [      SlotW-1:0]                           open_slot,
+    input  logic [   SubCount-1:0][PortWords-1:0]            port_write,
+    input  logic [   SubCount-1:0][PortWords-1:0][SlotW-1:0] port_slot,
+    input  logic [   SubCount-1:0][PortWords-1:0][WordW-1:0] port_word,
+    output logic [   SubCount-1:0][PortWords-1:0]            port_below,
+    output logic [   SubCount-1:0][PortWords-1:0]            port_above,
+    input  logic                                             zero_mark,
+    input  logic [      SlotW-1:0]                           zero_slot,
+    input  logic                                             advance,
+    output logic [   MemDataW-1:0]                           head_data,
+    output logic [   MemStrbW-1:0]                           head_strb,
+    output logic [   BeatOffW-1:0]                           head_beat,
+    output logic                                             run_full,
+    output logic [BurstCountW-1:0]                           run_beats,
+    output logic                                             top_valid,
+    output logic [      SlotW-1:0]                           top_slot
 );
 
   localparam int WindowSlots = LINES * SlotsPerLine;
   localparam int IndexW = $clog2(LINES);
+  localparam int SlotIndexW = $clog2(WindowSlots);
   localparam int RunLines = (BurstBeats + 2 * BeatsPerLine - 2) / BeatsPerLine;
   localparam int RunBeats = RunLines * BeatsPerLine;
   localparam int LineBits = SlotsPerLine * WordW;
   localparam int LineBytes = LineBits / 8;
 
-  if (LINES < 8 || 2 ** IndexW != LINES) begin : g_bad_lines
-    $error("sch_mux_window: LINES must be a power of two of at least 8");
+  // Larger stores belong behind sch_ram_sp, whose single port could not take
+  // the writes of four ports a clock.
+  if (LINES < 8 || WindowSlots * WordW > 4096) begin : g_bad_lines
+    $error("sch_mux_window: LINES must be at least 8 and the store at most 4096 bits");
   end
 
   logic [LineW-1:0] base_line;
+  logic [LinePartW-1:0] head_part;
+  logic [IndexW-1:0] base_index;
   logic [WindowSlots-1:0] filled;
   logic [WordW-1:0] store[WindowSlots];
 
@@ -58,12 +63,39 @@ module sch_mux_window
   assign head_beat = line_beat(base_line) + BeatOffW'(head_part);
 
   // ===========================================================================
+  // Ring position
+  // ===========================================================================
+
+  // Lines sit in a ring of LINES entries, and the base line is at base_index.
+  // A line ahead of the base by less than LINES has a place in the ring.
+  function automatic logic [IndexW-1:0] ring_line(logic [IndexW-1:0] base, logic [IndexW:0] offset);
+    logic [IndexW:0] sum;
+    sum = {1'b0, base} + offset;
+    return (sum >= (IndexW + 1)'(LINES)) ? IndexW'(sum - (IndexW + 1)'(LINES)) : IndexW'(sum);
+  endfunction
+
+  function automatic logic [SlotIndexW-1:0] ring_slot(logic [IndexW-1:0] line,
+                                                      logic [LineSlotW-1:0] j);
+    return SlotIndexW'(line) * SlotIndexW'(SlotsPerLine) + SlotIndexW'(j);
+  endfunction
+
+  logic [SlotIndexW-1:0] head_slot;
+  logic [SlotIndexW-1:0] zero_base;
+  logic [IndexW:0] zero_ahead;
+
+  assign head_slot  = ring_slot(base_index, '0);
+  assign zero_ahead = (IndexW + 1)'(slot_line(zero_slot) - base_line);
+  assign zero_base  = ring_slot(ring_line(base_index, zero_ahead), '0);
+
+  // ===========================================================================
   // Port placement
   // ===========================================================================
 
   // A word whose first beat is gone, or leaves in this cycle, is placed by a
   // short burst instead. The far edge uses the current base line, so a port
   // never writes the line that is being cleared.
+  logic [SubCount-1:0][PortWords-1:0][SlotIndexW-1:0] port_index;
+
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
       for (int w = 0; w < PortWords; w++) begin
@@ -75,6 +107,8 @@ module sch_mux_window
         ahead = line - base_line;
         port_below[p][w] = line < next_line || (line == next_line && part < next_part);
         port_above[p][w] = !port_below[p][w] && ahead >= LineW'(LINES);
+        port_index[p][w] =
+            ring_slot(ring_line(base_index, ahead[IndexW:0]), port_slot[p][w][LineSlotW-1:0]);
       end
     end
   end
@@ -83,14 +117,14 @@ module sch_mux_window
     for (int p = 0; p < SubCount; p++) begin
       for (int w = 0; w < PortWords; w++) begin
         if (port_write[p][w]) begin
-          store[port_slot[p][w][IndexW+LineSlotW-1:0]] <= port_word[p][w];
+          store[port_index[p][w]] <= port_word[p][w];
         end
       end
     end
     if (zero_mark) begin
       for (int j = 0; j < SlotsPerLine; j++) begin
-        if (LineSlotW'(j) >= zero_index[LineSlotW-1:0]) begin
-          store[{zero_index[LineSlotW+IndexW-1:LineSlotW], LineSlotW'(j)}] <= '0;
+        if (LineSlotW'(j) >= zero_slot[LineSlotW-1:0]) begin
+          store[zero_base+SlotIndexW'(j)] <= '0;
         end
       end
     end
@@ -98,30 +132,33 @@ module sch_mux_window
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      filled    <= '0;
-      base_line <= '0;
-      head_part <= '0;
+      filled     <= '0;
+      base_line  <= '0;
+      base_index <= '0;
+      head_part  <= '0;
     end else if (open) begin
-      filled    <= '0;
-      base_line <= slot_line(open_slot);
-      head_part <= slot_first_part(open_slot[LineSlotW-1:0]);
+      filled     <= '0;
+      base_line  <= slot_line(open_slot);
+      base_index <= '0;
+      head_part  <= slot_first_part(open_slot[LineSlotW-1:0]);
     end else begin
       for (int p = 0; p < SubCount; p++) begin
         for (int w = 0; w < PortWords; w++) begin
           if (port_write[p][w]) begin
-            filled[port_slot[p][w][IndexW+LineSlotW-1:0]] <= 1'b1;
+            filled[port_index[p][w]] <= 1'b1;
           end
         end
       end
       if (zero_mark) begin
         for (int j = 0; j < SlotsPerLine; j++) begin
-          if (LineSlotW'(j) >= zero_index[LineSlotW-1:0]) begin
-            filled[{zero_index[LineSlotW+IndexW-1:LineSlotW], LineSlotW'(j)}] <= 1'b1;
+          if (LineSlotW'(j) >= zero_slot[LineSlotW-1:0]) begin
+            filled[zero_base+SlotIndexW'(j)] <= 1'b1;
           end
         end
       end
       if (line_done) begin
-        filled[{base_line[IndexW-1:0], LineSlotW'(0)}+:SlotsPerLine] <= '0;
+        filled[head_slot+:SlotsPerLine] <= '0;
+        base_index <= ring_line(base_index, (IndexW + 1)'(1));
       end
       base_line <= next_line;
       head_part <= next_part;
@@ -184,7 +221,8 @@ module sch_mux_window
       line_ready[m][2] = &filled[m*SlotsPerLine+5+:3];
     end
     for (int r = 0; r < RunLines; r++) begin
-      ordered_ready[r*BeatsPerLine+:BeatsPerLine] = line_ready[IndexW'(base_line[IndexW-1:0]+IndexW'(r))];
+      ordered_ready[r*BeatsPerLine+:BeatsPerLine] =
+          line_ready[ring_line(base_index, (IndexW+1)'(r))];
     end
   end
 
@@ -196,6 +234,30 @@ module sch_mux_window
     endcase
   end
 
+  // An early burst sends the rest of the head line whatever it holds, and
+  // takes the ready beats behind it along up to a full burst. A late header
+  // word then sends the lines before it in one burst instead of one burst a
+  // line, which would cost the channel a command clock per line.
+  localparam int TailBeats = RunBeats - BeatsPerLine;
+
+  logic [BurstCountW-1:0] tail_ready;
+  logic [BurstCountW-1:0] run_reach;
+
+  always_comb begin
+    logic stop;
+    stop = 1'b0;
+    tail_ready = '0;
+    for (int k = 0; k < TailBeats; k++) begin
+      stop = stop || !ordered_ready[BeatsPerLine+k];
+      if (!stop) begin
+        tail_ready = BurstCountW'(k + 1);
+      end
+    end
+    run_reach = BurstCountW'(BeatsPerLine) - BurstCountW'(head_part) + tail_ready;
+    run_beats = (run_full || run_reach > BurstCountW'(BurstBeats)) ? BurstCountW'(BurstBeats) :
+        run_reach;
+  end
+
   // ===========================================================================
   // Head beat
   // ===========================================================================
@@ -204,10 +266,10 @@ module sch_mux_window
   logic [LineBytes-1:0] line_strb;
 
   always_comb begin
-    logic [IndexW+LineSlotW-1:0] line_slot;
+    logic [SlotIndexW-1:0] line_slot;
     for (int j = 0; j < SlotsPerLine; j++) begin
       // unwritten slots send zeros under low strobes
-      line_slot = {base_line[IndexW-1:0], LineSlotW'(j)};
+      line_slot = head_slot + SlotIndexW'(j);
       line_data[j*WordW+:WordW] = filled[line_slot] ? store[line_slot] : '0;
       line_strb[j*(WordW/8)+:WordW/8] = {(WordW / 8) {filled[line_slot]}};
     end

@@ -86,11 +86,14 @@ bind sch_mux_window sch_mux_window_chk #(
     .open      (open),
     .advance   (advance),
     .zero_mark (zero_mark),
+    .zero_slot (zero_slot),
+    .base_line (base_line),
     .port_write(port_write),
     .port_slot (port_slot),
     .port_below(port_below),
     .port_above(port_above),
-    .filled    (filled)
+    .filled    (filled),
+    .port_index(port_index)
 );
 
 bind sch_mux_context sch_mux_context_chk u_sch_mux_context_chk (

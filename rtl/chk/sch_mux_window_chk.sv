@@ -6,21 +6,22 @@ module sch_mux_window_chk
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int LINES = 8
+    parameter int LINES = 10
 ) (
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    open,
-    input logic                                                    advance,
-    input logic                                                    zero_mark,
-    input logic [          SubCount-1:0][PortWords-1:0]            port_write,
-    input logic [          SubCount-1:0][PortWords-1:0][SlotW-1:0] port_slot,
-    input logic [          SubCount-1:0][PortWords-1:0]            port_below,
-    input logic [          SubCount-1:0][PortWords-1:0]            port_above,
-    input logic [LINES*SlotsPerLine-1:0]                           filled
+    input logic                                                                         clk,
+    input logic                                                                         rst_n,
+    input logic                                                                         open,
+    input logic                                                                         advance,
+    input logic                                                                         zero_mark,
+    input logic [             SlotW-1:0]                                                zero_slot,
+    input logic [             LineW-1:0]                                                base_line,
+    input logic [          SubCount-1:0][PortWords-1:0]                                 port_write,
+    input logic [          SubCount-1:0][PortWords-1:0][                     SlotW-1:0] port_slot,
+    input logic [          SubCount-1:0][PortWords-1:0]                                 port_below,
+    input logic [          SubCount-1:0][PortWords-1:0]                                 port_above,
+    input logic [LINES*SlotsPerLine-1:0]                                                filled,
+    input logic [          SubCount-1:0][PortWords-1:0][$clog2(LINES*SlotsPerLine)-1:0] port_index
 );
-
-  localparam int IndexW = $clog2(LINES * SlotsPerLine);
 
   localparam int Ports = SubCount * PortWords;
 
@@ -39,7 +40,7 @@ module sch_mux_window_chk
 
       a_write_once :
       assert property (@(posedge clk) disable iff (!rst_n)
-          port_write[p][w] |-> !filled[port_slot[p][w][IndexW-1:0]])
+          port_write[p][w] |-> !filled[port_index[p][w]])
       else $error("%m: port %0d word %0d writes slot %0d twice", p, w, port_slot[p][w]);
     end
 
@@ -64,6 +65,13 @@ module sch_mux_window_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       open |-> !advance && !zero_mark && port_write == '0)
   else $error("%m: window opened while in use");
+
+  // The end line of a slice is never sent before the slice closes.
+  a_mark_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) zero_mark |-> slot_line(
+      zero_slot
+  ) - base_line < LineW'(LINES))
+  else $error("%m: zero mark outside the window");
 
   a_mark_alone :
   assert property (@(posedge clk) disable iff (!rst_n) zero_mark |-> port_write == '0)
