@@ -87,6 +87,10 @@ module sch_mux_tb
     return ($urandom() % 100) < percent;
   endfunction
 
+  function automatic int max_int(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
   // ===========================================================================
   // Frames
   // ===========================================================================
@@ -804,6 +808,8 @@ module sch_mux_tb
   int zero_commands = 0;
   int zero_waits = 0;
   int queue_stalls = 0;
+  int balance_peak[4] = '{default: 0};
+  int lag_peak[4] = '{default: 0};
 
   int context_misses = 0;
   int context_writes = 0;
@@ -834,6 +840,19 @@ module sch_mux_tb
       if (u_dut.u_comb.choose_zero) zero_commands++;
       if (u_dut.zero_push_valid && !u_dut.zero_push_ready) zero_waits++;
       if (u_dut.held && !(&u_dut.push_ready && u_dut.seg_push_ready)) queue_stalls++;
+      balance_peak[0] = max_int(balance_peak[0], int'(u_dut.u_hdr_balance.count));
+      balance_peak[1] = max_int(balance_peak[1], int'(u_dut.g_balance[0].u_balance.count));
+      balance_peak[2] = max_int(balance_peak[2], int'(u_dut.g_balance[1].u_balance.count));
+      balance_peak[3] = max_int(balance_peak[3], int'(u_dut.g_balance[2].u_balance.count));
+      // lines between a word placed and the highest slot placed before it
+      for (int p = 0; p < 4; p++) begin
+        automatic logic [sch_mux_pkg::SlotW-1:0] top = u_dut.u_comb.bank_top[u_dut.u_comb.current];
+        automatic logic [sch_mux_pkg::SlotW-1:0] slot = u_dut.u_comb.port_slot[p][0];
+        automatic int lag = int'(sch_mux_pkg::slot_line(top)) - int'(sch_mux_pkg::slot_line(slot));
+        if (u_dut.u_comb.place[p] || u_dut.u_comb.short_grant[p]) begin
+          lag_peak[p] = max_int(lag_peak[p], lag);
+        end
+      end
     end
   end
 
@@ -977,6 +996,10 @@ module sch_mux_tb
         "bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands, %0d cycles with the zero queue full",
         full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
+    $display("deepest balance FIFOs of %0d entries: H %0d, Y %0d, Co %0d, Cg %0d", BALANCE_DEPTH,
+             balance_peak[0], balance_peak[1], balance_peak[2], balance_peak[3]);
+    $display("most lines a word was placed behind the highest slot: H %0d, Y %0d, Co %0d, Cg %0d",
+             lag_peak[0], lag_peak[1], lag_peak[2], lag_peak[3]);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
     if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
     $display(
