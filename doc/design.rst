@@ -390,18 +390,53 @@ clock, a run of Co-heavy blocks at the cost cap held the coder for up to
 7.4 Line windows
 ----------------
 
-The write combiner has two banks, each a window of eight lines. A line holds
-eight slots, which fill exactly three beats, and slot ``j`` starts at byte
-``6j`` of its line. A segment opens the idle bank at its restart slot, and
-the four ports place up to two words each per clock by slot number, the
-second only beside the first. The bank sends a
-16-beat burst once 16 beats from its head are filled, and sends the rest of
-the head line when a word lies beyond the window. Unfilled slots go out as
-zeros under low strobes. At segment end the bank flushes up to the highest
-slot placed, or at slice end up to the last byte below the next slot, while
-the other bank opens the next segment. A flushing bank drops a head beat
-without strobes instead of sending it empty. Flush bursts go first, then
-window bursts, short bursts, zero fills and marks.
+The write combiner has two banks, each a window of ten lines kept as a ring.
+A line holds eight slots, which fill exactly three beats, and slot ``j``
+starts at byte ``6j`` of its line. A segment opens the idle bank at its
+restart slot, and the four ports place up to two words each per clock by
+slot number, the second only beside the first. The bank sends a 16-beat
+burst once 16 beats from its head are filled. When a word lies beyond the
+window, the bank sends an early burst instead, which holds the rest of the
+head line and the filled beats behind it, up to 16 beats. Unfilled slots go
+out as zeros under low strobes. At segment end the bank flushes up to the
+highest slot placed, or at slice end up to the last byte below the next
+slot, while the other bank opens the next segment. A flushing bank drops a
+head beat without strobes instead of sending it empty. Flush bursts go
+first, then window bursts, short bursts, zero fills and marks.
+
+Ten lines is the deepest window whose store stays within the 4096 bits that
+may be held in flops (section 5). A single-port RAM cannot take the eight
+words a clock that the ports place. The depth is set by the header
+substream. Its slot is assigned while fewer than 20 header bits are
+buffered, so the word completes only after up to 67 more bits, and a burst
+that covers the slot waits for it. With Co at its largest chunk the slots
+advance by more than two a clock meanwhile, and the data take about 0.9
+beats a clock, against the 16 beats in 17 clocks of full bursts. An early
+burst then costs the channel a command clock, and the ports wait at the edge
+of the window until it has gone. Taking the filled beats along makes one early burst
+per late header word instead of one per line. With eight lines and early
+bursts of the head line only, 49 early bursts held a step for 14 clocks in
+``make run-mux_chroma_short``. The results of the same target for the
+window as built are given in the following table. It runs four 1920x4
+frames of two 960x2 slices per row at 10 bpp, with Co at its largest chunk
+in the early blocks of each slice and headers of 2 to 20 bits. The lag of
+a word is the count of lines between it and the highest slot placed before
+it.
+
+========================================  ======
+Result                                    Value
+========================================  ======
+Early bursts                              10
+Short bursts                              0
+Clocks with a step held                   0
+Deepest Co balance FIFO (16 entries)      12
+Header word lag, most (lines)             9
+Y or Cg word lag, most (lines)            3
+========================================  ======
+
+A header word falls further behind when many blocks in a row carry short
+headers. The early burst then sends its slot empty, and the word follows as
+a short burst (section 7.5), which costs two to three clocks of the channel.
 
 7.5 Late words
 --------------
