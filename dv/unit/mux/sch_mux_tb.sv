@@ -29,6 +29,7 @@ module sch_mux_tb
   localparam int ScenarioContextReset = 12;
   localparam int ScenarioChroma = 13;
   localparam int ScenarioChromaShort = 14;
+  localparam int ScenarioChromaMinHeader = 15;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -237,7 +238,7 @@ module sch_mux_tb
         last_w = 8 * $urandom_range(8, 1);
         sr = $urandom_range(2, 1);
       end
-      ScenarioChroma, ScenarioChromaShort: begin
+      ScenarioChroma, ScenarioChromaShort, ScenarioChromaMinHeader: begin
         // wide slices whose early blocks put the largest chunk into Co
         depth = 10;
         bpp = 10;
@@ -291,6 +292,10 @@ module sch_mux_tb
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileChromaShort] = 1;
       end
+      ScenarioChromaMinHeader: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileChromaMinHeader] = 1;
+      end
       ScenarioOverrun: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileUniform] = 1;
@@ -311,6 +316,7 @@ module sch_mux_tb
         mix.weight[ProfileUniform] = $urandom_range(2);
         mix.weight[ProfileChroma] = $urandom_range(1);
         mix.weight[ProfileChromaShort] = $urandom_range(1);
+        mix.weight[ProfileChromaMinHeader] = 0;
         mix.spend = 0.6 + real'($urandom_range(60)) / 100.0;
       end
     endcase
@@ -594,7 +600,8 @@ module sch_mux_tb
   function automatic void new_phase();
     if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
         SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset ||
-        SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
+        SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort ||
+        SCENARIO == ScenarioChromaMinHeader) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -1022,7 +1029,8 @@ module sch_mux_tb
 
     // Co completes nearly two words a step here, and a step must still be
     // taken every clock while the write port is ready.
-    if (SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
+    if (SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort ||
+        SCENARIO == ScenarioChromaMinHeader) begin
       $display("steps with the largest Co chunk: %0d", heavy_steps);
       if (heavy_steps < steps_taken / 4) fail("too few steps with the largest Co chunk");
       if (step_stalls != 0) fail($sformatf("%0d cycles with a step held", step_stalls));

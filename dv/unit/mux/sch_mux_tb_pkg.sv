@@ -112,6 +112,7 @@ package sch_mux_tb_pkg;
     ProfileUniform,
     ProfileChroma,
     ProfileChromaShort,
+    ProfileChromaMinHeader,
     ProfileCount
   } profile_e;
 
@@ -196,8 +197,9 @@ package sch_mux_tb_pkg;
           ProfileUniform: begin
             for (int k = 1; k < 13; k++) lengths[k] = $urandom_range(geo.group_limit, 0);
           end
-          ProfileChroma, ProfileChromaShort: begin
+          ProfileChroma, ProfileChromaShort, ProfileChromaMinHeader: begin
             if (profile == ProfileChroma) lengths[0] = HeaderMax;
+            if (profile == ProfileChromaMinHeader) lengths[0] = HeaderMin;
             for (int g = 0; g < 4; g++) begin
               lengths[1+3*g] = $urandom_range(16, 8);
               lengths[2+3*g] = geo.group_limit;
