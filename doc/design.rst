@@ -437,6 +437,9 @@ Y or Cg word lag, most (lines)            3
 A header word falls further behind when many blocks in a row carry short
 headers. The early burst then sends its slot empty, and the word follows as
 a short burst (section 7.5), which costs two to three clocks of the channel.
+With every header at 2 bits and Co at its largest chunk, the word falls up
+to 30 lines behind, and 4 clocks hold a step in
+``make run-mux_chroma_min_header``. That test is a known issue.
 
 7.5 Late words
 --------------
