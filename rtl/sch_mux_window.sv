@@ -211,27 +211,61 @@ module sch_mux_window
   // Ready beats from the head
   // ===========================================================================
 
-  logic [LINES-1:0][BeatsPerLine-1:0] line_ready;
+  // Ring reads select by comparison, so that no index can leave the ring.
+  function automatic logic [SlotsPerLine-1:0] line_filled(logic [WindowSlots-1:0] flags,
+                                                          logic [IndexW-1:0] line);
+    line_filled = '0;
+    for (int m = 0; m < LINES; m++) begin
+      if (line == IndexW'(m)) begin
+        line_filled = flags[m*SlotsPerLine+:SlotsPerLine];
+      end
+    end
+  endfunction
+
+  logic [RunLines-1:0][SlotsPerLine-1:0] run_filled;
   logic [RunBeats-1:0] ordered_ready;
 
   always_comb begin
-    for (int m = 0; m < LINES; m++) begin
-      line_ready[m][0] = &filled[m*SlotsPerLine+:3];
-      line_ready[m][1] = &filled[m*SlotsPerLine+2+:4];
-      line_ready[m][2] = &filled[m*SlotsPerLine+5+:3];
-    end
     for (int r = 0; r < RunLines; r++) begin
-      ordered_ready[r*BeatsPerLine+:BeatsPerLine] =
-          line_ready[ring_line(base_index, (IndexW+1)'(r))];
+      run_filled[r] = line_filled(filled, ring_line(base_index, (IndexW + 1)'(r)));
+      ordered_ready[r*BeatsPerLine+0] = &run_filled[r][0+:3];
+      ordered_ready[r*BeatsPerLine+1] = &run_filled[r][2+:4];
+      ordered_ready[r*BeatsPerLine+2] = &run_filled[r][5+:3];
     end
+  end
+
+  // A nearly full window sends a full burst past a single unfilled slot, and
+  // that word follows as a short burst. The slot is almost always a header
+  // word far behind Co, and waiting for it would idle the channel while the
+  // ports stall at the far edge.
+  localparam int FarLines = LINES - 1;
+
+  logic                ready_run;
+  logic [RunLines-1:0] line_hole;
+  logic [RunLines-1:0] line_holes;
+  logic                one_hole;
+  logic [   LineW-1:0] top_line;
+  logic                far;
+
+  always_comb begin
+    for (int r = 0; r < RunLines; r++) begin
+      logic [SlotsPerLine-1:0] hole;
+      hole = ~run_filled[r];
+      line_hole[r] = |hole;
+      line_holes[r] = (hole & (hole - 1'b1)) != '0;
+    end
+    one_hole = line_holes == '0 && (line_hole & (line_hole - 1'b1)) == '0;
+    top_line = slot_line(top_slot);
+    far = top_valid && top_line >= base_line && top_line - base_line >= LineW'(FarLines);
   end
 
   always_comb begin
     case (head_part)
-      2'd0: run_full = &ordered_ready[0+:BurstBeats];
-      2'd1: run_full = &ordered_ready[1+:BurstBeats];
-      default: run_full = &ordered_ready[2+:BurstBeats];
+      2'd0: ready_run = &ordered_ready[0+:BurstBeats];
+      2'd1: ready_run = &ordered_ready[1+:BurstBeats];
+      default: ready_run = &ordered_ready[2+:BurstBeats];
     endcase
+    run_full = ready_run || (far && one_hole);
   end
 
   // An early burst sends the rest of the head line whatever it holds, and
@@ -265,13 +299,19 @@ module sch_mux_window
   logic [ LineBits-1:0] line_data;
   logic [LineBytes-1:0] line_strb;
 
+  // unwritten slots send zeros under low strobes
   always_comb begin
-    logic [SlotIndexW-1:0] line_slot;
-    for (int j = 0; j < SlotsPerLine; j++) begin
-      // unwritten slots send zeros under low strobes
-      line_slot = head_slot + SlotIndexW'(j);
-      line_data[j*WordW+:WordW] = filled[line_slot] ? store[line_slot] : '0;
-      line_strb[j*(WordW/8)+:WordW/8] = {(WordW / 8) {filled[line_slot]}};
+    line_data = '0;
+    line_strb = '0;
+    for (int m = 0; m < LINES; m++) begin
+      if (base_index == IndexW'(m)) begin
+        for (int j = 0; j < SlotsPerLine; j++) begin
+          if (filled[m*SlotsPerLine+j]) begin
+            line_data[j*WordW+:WordW] = store[m*SlotsPerLine+j];
+            line_strb[j*(WordW/8)+:WordW/8] = '1;
+          end
+        end
+      end
     end
     case (head_part)
       2'd0: begin

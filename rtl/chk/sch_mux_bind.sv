@@ -88,6 +88,7 @@ bind sch_mux_window sch_mux_window_chk #(
     .zero_mark (zero_mark),
     .zero_slot (zero_slot),
     .base_line (base_line),
+    .base_index(base_index),
     .port_write(port_write),
     .port_slot (port_slot),
     .port_below(port_below),

@@ -15,6 +15,7 @@ module sch_mux_window_chk
     input logic                                                                         zero_mark,
     input logic [             SlotW-1:0]                                                zero_slot,
     input logic [             LineW-1:0]                                                base_line,
+    input logic [     $clog2(LINES)-1:0]                                                base_index,
     input logic [          SubCount-1:0][PortWords-1:0]                                 port_write,
     input logic [          SubCount-1:0][PortWords-1:0][                     SlotW-1:0] port_slot,
     input logic [          SubCount-1:0][PortWords-1:0]                                 port_below,
@@ -65,6 +66,10 @@ module sch_mux_window_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       open |-> !advance && !zero_mark && port_write == '0)
   else $error("%m: window opened while in use");
+
+  a_ring_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(base_index) < LINES)
+  else $error("%m: base line outside the ring");
 
   // The end line of a slice is never sent before the slice closes.
   a_mark_inside :
