@@ -395,51 +395,50 @@ A line holds eight slots, which fill exactly three beats, and slot ``j``
 starts at byte ``6j`` of its line. A segment opens the idle bank at its
 restart slot, and the four ports place up to two words each per clock by
 slot number, the second only beside the first. The bank sends a 16-beat
-burst once 16 beats from its head are filled. When a word lies beyond the
-window, the bank sends an early burst instead, which holds the rest of the
-head line and the filled beats behind it, up to 16 beats. Unfilled slots go
-out as zeros under low strobes. At segment end the bank flushes up to the
-highest slot placed, or at slice end up to the last byte below the next
-slot, while the other bank opens the next segment. A flushing bank drops a
-head beat without strobes instead of sending it empty. Flush bursts go
-first, then window bursts, short bursts, zero fills and marks.
+burst once 16 beats from its head are filled. Once the highest slot placed
+lies nine lines or more ahead of the head, a run of 16 beats with a single
+unfilled slot also counts as filled, and the word of that slot follows as a
+short burst (section 7.5). When a word lies beyond the window, the bank
+sends an early burst instead, which holds the rest of the head line and the
+filled beats behind it, up to 16 beats. Unfilled slots go out as zeros under
+low strobes. At segment end the bank flushes up to the highest slot placed,
+or at slice end up to the last byte below the next slot, while the other
+bank opens the next segment. A flushing bank drops a head beat without
+strobes instead of sending it empty. Flush bursts go first, then window
+bursts, short bursts, zero fills and marks.
 
 Ten lines is the deepest window whose store stays within the 4096 bits that
 may be held in flops (section 5). A single-port RAM cannot take the eight
-words a clock that the ports place. The depth is set by the header
-substream. Its slot is assigned while fewer than 20 header bits are
-buffered, so the word completes only after up to 67 more bits, and a burst
-that covers the slot waits for it. With Co at its largest chunk the slots
-advance by more than two a clock meanwhile, and the data take about 0.9
-beats a clock, against the 16 beats in 17 clocks of full bursts. An early
-burst then costs the channel a command clock, and the ports wait at the edge
-of the window until it has gone. Taking the filled beats along makes one early burst
-per late header word instead of one per line. With eight lines and early
-bursts of the head line only, 49 early bursts held a step for 14 clocks in
-``make run-mux_chroma_short``. The results of the same target for the
-window as built are given in the following table. It runs four 1920x4
-frames of two 960x2 slices per row at 10 bpp, with Co at its largest chunk
-in the early blocks of each slice and headers of 2 to 20 bits. The lag of
-a word is the count of lines between it and the highest slot placed before
-it.
+words a clock that the ports place. The header substream falls furthest
+behind. Its slot is assigned while fewer than 20 header bits are buffered,
+so the word completes only after up to 67 more bits, which takes 34 blocks
+of 2-bit headers. With Co at its largest chunk the slots advance by more
+than two a clock meanwhile, and the data take about 0.9 beats a clock,
+against the 16 beats in 17 clocks of full bursts. A channel that waits for
+the word loses clocks that it cannot make up while the heavy blocks last,
+so the window sends past the word. With eight
+lines, no burst past an unfilled slot, and early bursts of the head line
+only, 49 early bursts held a step for 14 clocks in
+``make run-mux_chroma_short``.
 
-========================================  ======
-Result                                    Value
-========================================  ======
-Early bursts                              10
-Short bursts                              0
-Clocks with a step held                   0
-Deepest Co balance FIFO (16 entries)      12
-Header word lag, most (lines)             9
-Y or Cg word lag, most (lines)            3
-========================================  ======
+The results for the window as built are given in the following table, for
+``make run-mux_chroma_short`` (headers of 2 to 20 bits) and
+``make run-mux_chroma_min_header`` (every header 2 bits). Both run four
+1920x4 frames of two 960x2 slices per row at 10 bpp, with Co at its largest
+chunk in the early blocks of each slice. The lag of a word is the count of
+lines between it and the highest slot placed before it.
 
-A header word falls further behind when many blocks in a row carry short
-headers. The early burst then sends its slot empty, and the word follows as
-a short burst (section 7.5), which costs two to three clocks of the channel.
-With every header at 2 bits and Co at its largest chunk, the word falls up
-to 30 lines behind, and 4 clocks hold a step in
-``make run-mux_chroma_min_header``. That test is a known issue.
+=====================================  ================  =====================
+Result                                 mux_chroma_short  mux_chroma_min_header
+=====================================  ================  =====================
+Full bursts                            144               144
+Early bursts                           0                 0
+Short bursts                           5                 32
+Clocks with a step held                0                 0
+Deepest Co balance FIFO (16 entries)   8                 8
+Header word lag, most (lines)          9                 30
+Y or Cg word lag, most (lines)         4                 4
+=====================================  ================  =====================
 
 7.5 Late words
 --------------
@@ -447,7 +446,8 @@ to 30 lines behind, and 4 clocks hold a step in
 A word whose first beat has already left the window, or leaves in the same
 clock, cannot be placed there. It is taken into a short burst register, one
 word a clock with the header first, and written as a burst of one or two
-beats with the strobes of its six bytes.
+beats with the strobes of its six bytes. The engine takes two or three
+clocks for it.
 
 Commands leave through a two-entry queue and beats through an eight-entry
 queue. The agent sends the beats of a zero fill on the same AXI write data
