@@ -416,10 +416,9 @@ of 2-bit headers. With Co at its largest chunk the slots advance by more
 than two a clock meanwhile, and the data take about 0.9 beats a clock,
 against the 16 beats in 17 clocks of full bursts. A channel that waits for
 the word loses clocks that it cannot make up while the heavy blocks last,
-so the window sends past the word. With eight
-lines, no burst past an unfilled slot, and early bursts of the head line
-only, 49 early bursts held a step for 14 clocks in
-``make run-mux_chroma_short``.
+so the window sends past the word. With eight lines, no burst past an
+unfilled slot, and early bursts of the head line only, 49 early bursts held
+a step for 14 clocks in ``make run-mux_chroma_short``.
 
 The results for the window as built are given in the following table, for
 ``make run-mux_chroma_short`` (headers of 2 to 20 bits) and
