@@ -30,6 +30,7 @@ module sch_mux_tb
   localparam int ScenarioChroma = 13;
   localparam int ScenarioChromaShort = 14;
   localparam int ScenarioZeroPace = 15;
+  localparam int ScenarioChromaMinHeader = 16;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -86,6 +87,10 @@ module sch_mux_tb
 
   function automatic bit chance(input int unsigned percent);
     return ($urandom() % 100) < percent;
+  endfunction
+
+  function automatic int max_int(input int a, input int b);
+    return (a > b) ? a : b;
   endfunction
 
   // ===========================================================================
@@ -234,7 +239,7 @@ module sch_mux_tb
         last_w = 8 * $urandom_range(8, 1);
         sr = $urandom_range(2, 1);
       end
-      ScenarioChroma, ScenarioChromaShort: begin
+      ScenarioChroma, ScenarioChromaShort, ScenarioChromaMinHeader: begin
         // wide slices whose early blocks put the largest chunk into Co
         depth = 10;
         bpp = 10;
@@ -305,6 +310,10 @@ module sch_mux_tb
         mix.weight[ProfileTypical] = 1;
         mix.spend = 0.6;
       end
+      ScenarioChromaMinHeader: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileChromaMinHeader] = 1;
+      end
       ScenarioOverrun: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
         mix.weight[ProfileUniform] = 1;
@@ -325,6 +334,7 @@ module sch_mux_tb
         mix.weight[ProfileUniform] = $urandom_range(2);
         mix.weight[ProfileChroma] = $urandom_range(1);
         mix.weight[ProfileChromaShort] = $urandom_range(1);
+        mix.weight[ProfileChromaMinHeader] = 0;
         mix.spend = 0.6 + real'($urandom_range(60)) / 100.0;
       end
     endcase
@@ -773,7 +783,7 @@ module sch_mux_tb
     if (SCENARIO == ScenarioNarrow || SCENARIO == ScenarioNarrow8 || SCENARIO == ScenarioLarge ||
         SCENARIO == ScenarioContext || SCENARIO == ScenarioContextReset ||
         SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort ||
-        SCENARIO == ScenarioZeroPace) begin
+        SCENARIO == ScenarioZeroPace || SCENARIO == ScenarioChromaMinHeader) begin
       cmd_percent = 100;
       w_percent   = 100;
       gap_percent = 0;
@@ -990,6 +1000,8 @@ module sch_mux_tb
   int zero_commands = 0;
   int zero_waits = 0;
   int queue_stalls = 0;
+  int balance_peak[4] = '{default: 0};
+  int lag_peak[4] = '{default: 0};
 
   int context_misses = 0;
   int context_writes = 0;
@@ -1020,6 +1032,19 @@ module sch_mux_tb
       if (u_dut.u_comb.choose_zero) zero_commands++;
       if (u_dut.zero_push_valid && !u_dut.zero_push_ready) zero_waits++;
       if (u_dut.held && !(&u_dut.push_ready && u_dut.seg_push_ready)) queue_stalls++;
+      balance_peak[0] = max_int(balance_peak[0], int'(u_dut.u_hdr_balance.count));
+      balance_peak[1] = max_int(balance_peak[1], int'(u_dut.g_balance[0].u_balance.count));
+      balance_peak[2] = max_int(balance_peak[2], int'(u_dut.g_balance[1].u_balance.count));
+      balance_peak[3] = max_int(balance_peak[3], int'(u_dut.g_balance[2].u_balance.count));
+      // lines between a word placed and the highest slot placed before it
+      for (int p = 0; p < 4; p++) begin
+        automatic logic [sch_mux_pkg::SlotW-1:0] top = u_dut.u_comb.bank_top[u_dut.u_comb.current];
+        automatic logic [sch_mux_pkg::SlotW-1:0] slot = u_dut.u_comb.port_slot[p][0];
+        automatic int lag = int'(sch_mux_pkg::slot_line(top)) - int'(sch_mux_pkg::slot_line(slot));
+        if (u_dut.u_comb.place[p] || u_dut.u_comb.short_grant[p]) begin
+          lag_peak[p] = max_int(lag_peak[p], lag);
+        end
+      end
     end
   end
 
@@ -1165,6 +1190,10 @@ module sch_mux_tb
         "bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands, %0d cycles with the zero queue full",
         full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
     $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
+    $display("deepest balance FIFOs of %0d entries: H %0d, Y %0d, Co %0d, Cg %0d", BALANCE_DEPTH,
+             balance_peak[0], balance_peak[1], balance_peak[2], balance_peak[3]);
+    $display("most lines a word was placed behind the highest slot: H %0d, Y %0d, Co %0d, Cg %0d",
+             lag_peak[0], lag_peak[1], lag_peak[2], lag_peak[3]);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
     $display(
         "write slots: %0d charged at most, %0d held by zero fills at most, %0d at most when a data command came, %0d cycles with data waiting for a slot, %0d fills at most holding slots meanwhile",
@@ -1199,7 +1228,8 @@ module sch_mux_tb
 
     // Co completes nearly two words a step here, and a step must still be
     // taken every clock while the write port is ready.
-    if (SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort) begin
+    if (SCENARIO == ScenarioChroma || SCENARIO == ScenarioChromaShort ||
+        SCENARIO == ScenarioChromaMinHeader) begin
       $display("steps with the largest Co chunk: %0d", heavy_steps);
       if (heavy_steps < steps_taken / 4) fail("too few steps with the largest Co chunk");
       if (step_stalls != 0) fail($sformatf("%0d cycles with a step held", step_stalls));
