@@ -6,9 +6,11 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -28,6 +30,67 @@ def read_known_issues(path):
     return known
 
 
+# =============================================================================
+# Job slots of make
+# =============================================================================
+
+
+# Under make -j a process holds one job slot from its start and takes a token
+# from make's jobserver for every further child it runs at once, so that
+# every target of the make call shares one budget. Without a jobserver the
+# slots are unlimited and the caller's own limit applies.
+class JobSlots:
+    def __init__(self):
+        self.read_fd = self.write_fd = None
+        self.pass_fds = ()
+        self.own_free = True
+        self.lock = threading.Lock()
+        flags = os.environ.get("MAKEFLAGS", "")
+        fifo = re.search(r"--jobserver-auth=fifo:(\S+)", flags)
+        pipe = re.search(r"--jobserver-(?:auth|fds)=(\d+),(\d+)", flags)
+        try:
+            if fifo:
+                self.read_fd = self.write_fd = os.open(fifo.group(1), os.O_RDWR)
+            elif pipe:
+                read_fd, write_fd = int(pipe.group(1)), int(pipe.group(2))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+                self.pass_fds = (read_fd, write_fd)
+        except OSError:
+            self.read_fd = self.write_fd = None
+
+    def acquire(self):
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return None
+        if self.read_fd is None:
+            return None
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if token is None:
+            with self.lock:
+                self.own_free = True
+        elif self.write_fd is not None:
+            os.write(self.write_fd, token)
+
+
+SLOTS = JobSlots()
+
+
+# =============================================================================
+# Running and judging
+# =============================================================================
+
+
 # A test passes when its command exits 0, prints a line starting with PASS and
 # prints no line starting with FAIL.
 def judge(returncode, log_text):
@@ -43,24 +106,30 @@ def judge(returncode, log_text):
     return None
 
 
-# Runs a command with its output in a log. The whole process group is killed
-# on a time-out, so no simulator is left behind. Returns None on a time-out.
+# Runs a command with its output in a log, in a job slot of its own. The whole
+# process group is killed on a time-out, so no simulator is left behind.
+# Returns None on a time-out.
 def run_logged(command, log_path, timeout, cwd=None):
-    with open(log_path, "w") as log:
-        process = subprocess.Popen(
-            command,
-            cwd=cwd,
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-            start_new_session=True,
-        )
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+    token = SLOTS.acquire()
+    try:
+        with open(log_path, "w") as log:
+            process = subprocess.Popen(
+                command,
+                cwd=cwd,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                start_new_session=True,
+                pass_fds=SLOTS.pass_fds,
+            )
+            try:
+                return process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return None
+    finally:
+        SLOTS.release(token)
 
 
 def run_one(name, make, log_dir, timeout):
@@ -74,30 +143,31 @@ def run_one(name, make, log_dir, timeout):
     return name, reason, time.monotonic() - start, log_path
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"))
-    parser.add_argument("--logs", type=Path, default=Path("build/tests"))
-    parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=900)
-    parser.add_argument("tests", nargs="*")
-    arguments = parser.parse_args()
+# =============================================================================
+# Verdicts
+# =============================================================================
 
-    known = read_known_issues(arguments.known)
-    tests = list(dict.fromkeys(arguments.tests))
-    arguments.logs.mkdir(parents=True, exist_ok=True)
 
-    outcomes = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [
-            pool.submit(run_one, name, arguments.make, arguments.logs, arguments.timeout)
-            for name in tests
-        ]
-        for future in concurrent.futures.as_completed(futures):
-            name, reason, seconds, log_path = future.result()
-            outcomes[name] = (reason, seconds, log_path)
+# A verdict file holds the time taken and then PASS or the reason of the
+# failure. A test without one has not run to its end in this make call.
+def write_verdict(log_dir, name, reason, seconds):
+    path = log_dir / f"{name}.verdict"
+    part = path.with_suffix(".part")
+    part.write_text(f"{seconds:.1f}\n{reason or 'PASS'}\n")
+    part.replace(path)
 
+
+def read_verdict(log_dir, name):
+    log_path = log_dir / f"{name}.log"
+    try:
+        seconds, outcome = (log_dir / f"{name}.verdict").read_text().splitlines()[:2]
+        seconds = float(seconds)
+    except (OSError, ValueError):
+        return "no verdict", 0.0, log_path
+    return (None if outcome == "PASS" else outcome), seconds, log_path
+
+
+def tally(tests, outcomes, known):
     passed = failed = known_failed = 0
     for name in tests:
         reason, seconds, log_path = outcomes[name]
@@ -121,6 +191,53 @@ def main():
         failed += 1
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--known", type=Path, default=Path("dv/known_issues.txt"))
+    parser.add_argument("--logs", type=Path, default=Path("build/tests"))
+    parser.add_argument("--make", default=os.environ.get("MAKE", "make"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=900)
+    mode = parser.add_mutually_exclusive_group()
+    mode.add_argument("--one", action="store_true", help="run the test given and write its verdict")
+    mode.add_argument("--tally", action="store_true", help="tally the verdicts of the tests given")
+    parser.add_argument("tests", nargs="*")
+    arguments = parser.parse_args()
+
+    tests = list(dict.fromkeys(arguments.tests))
+    arguments.logs.mkdir(parents=True, exist_ok=True)
+
+    # A verdict is removed first, so that a run cut short leaves none.
+    if arguments.one:
+        if len(tests) != 1:
+            sys.exit("--one takes exactly one test")
+        (arguments.logs / f"{tests[0]}.verdict").unlink(missing_ok=True)
+        name, reason, seconds, _ = run_one(tests[0], arguments.make, arguments.logs, arguments.timeout)
+        write_verdict(arguments.logs, name, reason, seconds)
+        return 0
+
+    known = read_known_issues(arguments.known)
+    outcomes = {}
+    if arguments.tally:
+        for name in tests:
+            outcomes[name] = read_verdict(arguments.logs, name)
+    else:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+            futures = [
+                pool.submit(run_one, name, arguments.make, arguments.logs, arguments.timeout)
+                for name in tests
+            ]
+            for future in concurrent.futures.as_completed(futures):
+                name, reason, seconds, log_path = future.result()
+                outcomes[name] = (reason, seconds, log_path)
+    return tally(tests, outcomes, known)
 
 
 if __name__ == "__main__":
