@@ -54,7 +54,7 @@ CONFIGS := $(foreach top,$(TOPS),$(foreach build,$(BUILDS),$(top).$(build)))
 top_of        = $(word 1,$(subst ., ,$(1)))
 parameters_of = $(PARAMETERS_$(word 2,$(subst ., ,$(1))))
 
-.PHONY: all lint elab test mutants clean versions check-configs
+.PHONY: all lint elab test test-list mutants clean versions check-configs FORCE
 
 all: lint test elab
 
@@ -101,7 +101,6 @@ TOP_TESTS  ?=
 include $(wildcard dv/unit/*/test.mk dv/tb/test.mk)
 include dv/model/model.mk
 include dv/formal/formal.mk
-include dv/coverage.mk
 
 # The reference model's self-test, and the image quality targets measured
 # with it over the image set at full size. Each builds in its own folder.
@@ -115,15 +114,58 @@ TEST_model_quality = $(MAKE) --no-print-directory -s model-quality BUILD=$(BUILD
 TEST_TIMEOUT ?= 900
 TEST_JOBS    ?= $(shell nproc)
 
-# $(call verilator_cmd,FILE_LIST,TOP,SEED,PARAMETERS,NAME)
-verilator_cmd = mkdir -p $(BUILD)/verilator/$(5) && \
-  $(VERILATOR) --binary --timing --assert --build-jobs 2 -Wno-fatal \
-  -f $(1) --top $(2) $(addprefix -G,$(4)) -Mdir $(BUILD)/verilator/$(5) >/dev/null && \
-  $(BUILD)/verilator/$(5)/V$(2) +seed=$(3)
+TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
-test:
-	$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --jobs $(TEST_JOBS) \
-	  --timeout $(TEST_TIMEOUT) --known dv/known_issues.txt $(UNIT_TESTS) $(TOP_TESTS)
+# Tests start in this order of kinds, so that the longest are not left for
+# the end of a parallel run.
+TEST_ORDER := %_verilator model_% tb_throughput_% tb_%
+
+# $(call order_by,PATTERNS,NAMES)
+order_by = $(if $(1),$(filter $(firstword $(1)),$(2)) \
+  $(call order_by,$(wordlist 2,99,$(1)),$(filter-out $(firstword $(1)),$(2))),$(2))
+
+test_verdict = $(BUILD)/tests/$(1).verdict
+
+# Each test is a target of its own, so that the tests share the job slots of
+# make -j with every other target of the call. A verdict is written for a
+# failed test as well, and the tally then fails the target.
+test: $(foreach name,$(call order_by,$(TEST_ORDER),$(TESTS)),$(call test_verdict,$(name)))
+	$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --known dv/known_issues.txt --tally $(TESTS)
+
+$(call test_verdict,%): FORCE
+	+@$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --timeout $(TEST_TIMEOUT) --one $*
+
+# Tests run by their own scheduler, at most TEST_JOBS at once
+test-list:
+	+$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --jobs $(TEST_JOBS) \
+	  --timeout $(TEST_TIMEOUT) --known dv/known_issues.txt $(TESTS)
+
+# =============================================================================
+# Verilator
+# =============================================================================
+
+# The C++ is compiled without optimization and with coverage counters on, so
+# that one build serves a test and the coverage measurement at once. Builds
+# take far longer than the runs, and the optimizer doubles the compile time.
+# The compile is a make call of its own, which shares the job slots.
+VERILATOR_CXX := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
+# $(call verilator_build,FOLDER,FILE_LIST,TOP,PARAMETERS)
+verilator_build = mkdir -p $(1) && \
+  { $(VERILATOR) --main --exe --timing --assert $(COVERAGE_FLAGS) -Wno-fatal \
+  -f $(2) --top $(3) $(addprefix -G,$(4)) -Mdir $(1) && \
+  $(MAKE) --no-print-directory -C $(1) -f V$(3).mk $(VERILATOR_CXX); } \
+  > $(1).log 2>&1 || { tail -n 20 $(1).log; exit 1; }
+
+# Runs a build with its coverage in FOLDER/coverage.dat, which make coverage
+# takes for the test named NAME_verilator.
+# $(call verilator_cmd,FILE_LIST,TOP,SEED,PARAMETERS,NAME)
+verilator_cmd = $(call verilator_build,$(BUILD)/verilator/$(5),$(1),$(2),$(4)) && \
+  rm -f $(BUILD)/verilator/$(5)/coverage.dat && \
+  $(BUILD)/verilator/$(5)/V$(2) +seed=$(3) \
+  +verilator+coverage+file+$(BUILD)/verilator/$(5)/coverage.dat
+
+include dv/coverage.mk
 
 run-%:
 	$(if $(TEST_$*),,$(error no command defined for test $*))
@@ -140,10 +182,12 @@ MUTANT_UNITS ?= sch_ingest_frame sch_ingest_blocks sch_ev_mp sch_decide sch_ent_
   sch_ev_xform sch_ev_bp sch_dec_recon_prep sch_dec_recon_above sch_ev_dpcm \
   sch_dec_recon_wave sch_enc_nbr sch_enc_nbr_pred sch_dec_parse_ctx_store
 MUTANT_TABLE ?= dv/mutants/table.tsv
+MUTANT_JOBS  ?= 4
 
+# Under make -j each mutant beyond the first takes a job slot of the call.
 mutants:
-	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
-	  $(MUTANT_UNITS)
+	+$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --work $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS) $(MUTANT_UNITS)
 
 # =============================================================================
 # Layout
@@ -162,3 +206,5 @@ versions:
 
 clean:
 	rm -rf $(BUILD)/tests $(BUILD)/verilator $(BUILD)/mutants
+
+FORCE:
