@@ -45,22 +45,30 @@ cov_run_cmd = mkdir -p $(COVERAGE_DIR)/data $(COVERAGE_DIR)/logs && \
   mv $(COVERAGE_DIR)/data/$(1).part $(COVERAGE_DIR)/data/$(1).dat
 
 # The testbench takes its scenario from +test=NAME, so one build of it per
-# build of the design serves every scenario and seed. The build is remade on
-# every call, and with it every run, so every figure comes from this call.
+# build of the design serves every scenario and seed. The build starts its
+# runs itself, through a make call that shares the job slots, because make
+# would start a target that waits on another only after it has started every
+# other target of the call. The build and its runs are remade on every call,
+# so every figure comes from this call.
 # $(call cov_tb_build,BUILD)
 define cov_tb_build
 $$(COVERAGE_DIR)/obj/tb.$(1).done: $$(TB_MANIFEST) FORCE
 	rm -f $$@
 	$$(call verilator_build,$$(COVERAGE_DIR)/obj/tb.$(1),$$(TB_LIST),tb,$$(PARAMETERS_$(1)) IMAGES=\"$$(TB_IMAGES)\" MODES=$$(TB_MODES))
+	+$$(if $$(COVERAGE_RUNS_$(1)),$$(MAKE) --no-print-directory \
+	  $$(foreach run,$$(COVERAGE_RUNS_$(1)),$$(COVERAGE_DIR)/data/$$(run).dat))
 	touch $$@
 endef
 
-$(foreach build,default no10 nobp,$(eval $(call cov_tb_build,$(build))))
+COVERAGE_BUILDS := default no10 nobp
+
+$(foreach build,$(COVERAGE_BUILDS),$(eval $(call cov_tb_build,$(build))))
 
 # $(call cov_tb,SCENARIO,BUILD,SEEDS)
 define cov_tb
 COVERAGE_RUNS += $(foreach seed,$(3),tb.$(2).$(1).$(seed))
-$(foreach seed,$(3),$$(COVERAGE_DIR)/data/tb.$(2).$(1).$(seed).dat: $$(COVERAGE_DIR)/obj/tb.$(2).done
+COVERAGE_RUNS_$(2) += $(foreach seed,$(3),tb.$(2).$(1).$(seed))
+$(foreach seed,$(3),$$(COVERAGE_DIR)/data/tb.$(2).$(1).$(seed).dat: FORCE
 	$$(call cov_run_cmd,tb.$(2).$(1).$(seed),tb.$(2),tb,$(seed),+test=$(1))
 )
 endef
@@ -95,11 +103,14 @@ $(eval $(call cov_tb,throughput_72,default,155))
 
 COVERAGE_DATA = $(foreach run,$(COVERAGE_RUNS),$(COVERAGE_DIR)/data/$(run).dat)
 
-coverage-data: $(COVERAGE_DATA)
+COVERAGE_DONE = $(foreach build,$(COVERAGE_BUILDS),$(COVERAGE_DIR)/obj/tb.$(build).done)
+
+coverage-data: $(COVERAGE_DONE)
 
 # A Verilator test that failed, or left no data, fails the target, even where
 # it is listed as a known issue.
-coverage: check-configs $(COVERAGE_DATA) $(foreach test,$(COVERAGE_TESTS),$(call test_verdict,$(test)))
+coverage: check-configs $(COVERAGE_DONE) \
+  $(foreach test,$(call order_by,tb_%,$(COVERAGE_TESTS)),$(call test_verdict,$(test)))
 	@failed=0; \
 	for test in $(COVERAGE_TESTS); do \
 	  verdict=$$(sed -n 2p $(BUILD)/tests/$$test.verdict 2>/dev/null || true); \
