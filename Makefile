@@ -114,6 +114,13 @@ TEST_model_quality = $(MAKE) --no-print-directory -s model-quality BUILD=$(BUILD
 TEST_TIMEOUT ?= 900
 TEST_JOBS    ?= $(shell nproc)
 
+# make test and make coverage run TEST_JOBS jobs at once unless -j is given.
+ifneq ($(filter test coverage,$(MAKECMDGOALS)),)
+ifeq ($(filter -j%,$(MAKEFLAGS))$(findstring --jobserver,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(TEST_JOBS)
+endif
+endif
+
 TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 
 # Tests start in this order of kinds, so that the longest are not left for
