@@ -15,9 +15,13 @@ FORMAL_PROOFS := \
 
 .PHONY: formal
 
+# The longest proofs, which start first under make -j
+FORMAL_LONG := sch_fm_agent.addresses sch_mux_zero.depth4
+
 # Every proof must end in PASS. A failed or undecided proof, or one whose
 # tool did not run, leaves another status or none, and fails the target.
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal: $(addprefix formal-,$(filter $(FORMAL_LONG),$(FORMAL_PROOFS)) \
+  $(filter-out $(FORMAL_LONG),$(FORMAL_PROOFS)))
 	@failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  status=$$(cat $(FORMAL_BUILD)/$$proof/status 2>/dev/null | head -n 1 | cut -d' ' -f1); \
