@@ -135,12 +135,15 @@ test_verdict = $(BUILD)/tests/$(1).verdict
 
 # Each test is a target of its own, so that the tests share the job slots of
 # make -j with every other target of the call. A verdict is written for a
-# failed test as well, and the tally then fails the target.
+# failed test as well, and the tally then fails the target. A runner that
+# stops leaves no verdict, which the tally counts as a failure, so that the
+# tally of the other tests is still printed.
 test: $(foreach name,$(call order_by,$(TEST_ORDER),$(TESTS)),$(call test_verdict,$(name)))
 	$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --known dv/known_issues.txt --tally $(TESTS)
 
 $(call test_verdict,%): FORCE
-	+@$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --timeout $(TEST_TIMEOUT) --one $*
+	@rm -f $@
+	+@$(PYTHON) dv/run_tests.py --logs $(BUILD)/tests --timeout $(TEST_TIMEOUT) --one $* || true
 
 # Tests run by their own scheduler, at most TEST_JOBS at once
 test-list:
