@@ -156,8 +156,8 @@ test-list:
 
 # Every Verilator test builds with coverage counters on, so that one build
 # and one run serve the test and the coverage measurement at once. The C++ is
-# compiled without optimization, because each build runs for seconds and the
-# optimizer more than doubles the compile time. The compile is a make call of
+# compiled without optimization, because the runs are short and the optimizer
+# more than doubles the compile time. The compile is a make call of
 # its own, which shares the job slots.
 VERILATOR_CXX := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
@@ -168,8 +168,8 @@ verilator_build = mkdir -p $(1) && \
   $(MAKE) --no-print-directory -C $(1) -f V$(3).mk $(VERILATOR_CXX); } \
   > $(1).log 2>&1 || { tail -n 20 $(1).log; exit 1; }
 
-# The run writes its coverage to FOLDER/coverage.dat, which make coverage
-# takes for the test named NAME_verilator.
+# The run writes its coverage to $(BUILD)/verilator/NAME/coverage.dat, which
+# make coverage takes for the test named NAME_verilator.
 # $(call verilator_cmd,FILE_LIST,TOP,SEED,PARAMETERS,NAME)
 verilator_cmd = $(call verilator_build,$(BUILD)/verilator/$(5),$(1),$(2),$(4)) && \
   rm -f $(BUILD)/verilator/$(5)/coverage.dat && \
