@@ -37,6 +37,7 @@ module sch_fifo #(
   logic [  PointerWidth-1:0] read_pointer;
   logic [BodyCountWidth-1:0] body_count;
   logic [         WIDTH-1:0] body          [BodyDepth];
+  logic [         WIDTH-1:0] body_head;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
@@ -50,10 +51,19 @@ module sch_fifo #(
   assign body_read = head_load && body_count != '0;
   assign body_write = push && !(head_load && body_count == '0);
 
+  // The pointers are wider than the body where DEPTH - 1 is not a power of
+  // two, so entries are selected by compare to keep every access in range.
+  always_comb begin
+    body_head = '0;
+    for (int i = 0; i < BodyDepth; i++) begin
+      body_head = body_head | (read_pointer == PointerWidth'(i) ? body[i] : '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (head_load) begin
       if (body_count != '0) begin
-        out_data <= body[read_pointer];
+        out_data <= body_head;
       end else if (push) begin
         out_data <= in_data;
       end
@@ -61,8 +71,10 @@ module sch_fifo #(
   end
 
   always_ff @(posedge clk) begin
-    if (body_write) begin
-      body[write_pointer] <= in_data;
+    for (int i = 0; i < BodyDepth; i++) begin
+      if (body_write && write_pointer == PointerWidth'(i)) begin
+        body[i] <= in_data;
+      end
     end
   end
 
