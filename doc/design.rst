@@ -519,8 +519,11 @@ running column, the next column and the one after it in banks. The running
 or next context is loaded only from the bank of its column, and waits while
 the column has none. This holds for the first segment of a slice as well,
 whose context is fresh, because the bank takes the context at the end of the
-segment. At a segment end the running column's bank takes the updated
-context and is marked changed, unless the slice ends.
+segment. At a segment end the updated context waits one clock in a register
+and is then written to the running column's bank, which is marked changed
+unless the slice ends. The register keeps the step logic away from the bank
+inputs. In the clock between, a lookup of that column is answered from the
+register, and no job may take the bank.
 
 When one of the three columns has no bank, a job takes the bank of another
 column. It writes that bank back to the SRAM if it changed, then reads the
@@ -548,19 +551,19 @@ stays in its register and the next segment goes on from it.
 
 With four or more slices per row a slice switch runs as follows at full
 rate. The last step of column ``c`` fires in clock ``T``, and the bank of
-``c`` takes the updated context. In ``T + 1`` the running column is
-``c + 1``, and column ``c + 2`` already sits in a bank, so the next context
-and its lookahead load in ``T + 1``, as with contexts in flops. Column
-``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank of ``c``,
-which is the only bank that is not held, and the bank answers from
-``T + 23``. A full slice is at least 64 pixels wide, so its segment takes
+``c`` takes the updated context at the end of ``T + 1``. In ``T + 1`` the
+running column is ``c + 1``, and column ``c + 2`` already sits in a bank, so
+the next context and its lookahead load in ``T + 1``, as with contexts in
+flops. Column ``c + 3`` has no bank, so a job starts in ``T + 2`` on the bank
+of ``c``, which is the only bank that is not held, and the bank answers from
+``T + 24``. A full slice is at least 64 pixels wide, so its segment takes
 at least 32 clocks, the next switch comes no earlier than ``T + 32``, and
 column ``c + 3`` is needed from ``T + 33`` on.
 
 The last slice of a row can be one block wide, and its segment then takes
 four clocks. The job that starts in it runs on into the segment of column 0,
-so the next context is found 18 clocks into the segment of column 0 and
-8 clocks into the segment of column 1. The third job is on time again. The
+so the next context is found 19 clocks into the segment of column 0 and
+9 clocks into the segment of column 1. The third job is on time again. The
 lookahead still fills before each switch, and a frame of five slices per row
 with an 8-pixel last slice parses at 4.00 clocks per block
 (``make run-dec_parse_sliver_rate``).
