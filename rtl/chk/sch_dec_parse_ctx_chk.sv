@@ -10,27 +10,30 @@ module sch_dec_parse_ctx_chk
     parameter int RAM_DEPTH = 512,
     parameter int RAM_ADDRW = 9
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                frame_init,
-    input logic                                fire,
-    input logic                                segment_end,
-    input logic                                slice_end,
-    input logic [SliceColW-1:0]                col,
-    input ctx_t                                step_next,
-    input logic                                load,
-    input logic                                source_fresh,
-    input logic [SliceColW-1:0]                source_col,
-    input ctx_t                                source,
-    input logic [    BANKS-1:0]                hit,
-    input logic [    BANKS-1:0]                write_hit,
-    input logic [    BANKS-1:0]                ready,
-    input logic [    BANKS-1:0][SliceColW-1:0] home,
-    input logic                                start,
-    input logic                                capture,
-    input logic                                ram_en,
-    input logic                                ram_we,
-    input logic [RAM_ADDRW-1:0]                ram_addr
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    frame_init,
+    input logic                                    fire,
+    input logic                                    segment_end,
+    input logic                                    slice_end,
+    input logic [    SliceColW-1:0]                col,
+    input ctx_t                                    step_next,
+    input logic                                    load,
+    input logic                                    source_fresh,
+    input logic [    SliceColW-1:0]                source_col,
+    input ctx_t                                    source,
+    input logic [        BANKS-1:0]                hit,
+    input logic [        BANKS-1:0]                write_hit,
+    input logic [        BANKS-1:0]                ready,
+    input logic [        BANKS-1:0][SliceColW-1:0] home,
+    input logic                                    start,
+    input logic [        BANKS-1:0]                pend_bank,
+    input logic                                    pend,
+    input logic [$clog2(BANKS)-1:0]                victim,
+    input logic                                    capture,
+    input logic                                    ram_en,
+    input logic                                    ram_we,
+    input logic [    RAM_ADDRW-1:0]                ram_addr
 );
 
   localparam int Columns = 2 ** SliceColW;
@@ -55,6 +58,10 @@ module sch_dec_parse_ctx_chk
       else $error("%m: banks %0d and %0d both hold column %0d", a, b, home[a]);
     end
   end
+
+  a_pending_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) start && pend |-> !pend_bank[victim])
+  else $error("%m: bank %0d was taken before its segment-end context was written", victim);
 
   a_start_after_capture :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !capture && !ram_en)
