@@ -619,11 +619,11 @@ k word written                     2 after step 3 of the block
 Fullness, threshold count, ring    2, 3 and 4 after step 3 of the block
 =================================  ========================================
 
-Levels are parsed in 16 bits but passed on ``sch_dblk_if`` in the 14 bits of
-``sch_val_t``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a
-level above 14 bits, and such a level reaches reconstruction reduced to its
-low 14 bits. The k context, the code lengths, the cost and the QP use the
-full value.
+Levels are parsed in 16 bits. A block on ``sch_dblk_if`` carries the low 14
+bits of each level in ``sch_val_t`` and the top two bits beside the code in
+``high``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a level
+above 14 bits. The k context, the code lengths, the cost and the QP use the
+full value as well.
 
 8.5 Reconstruction
 ------------------
@@ -672,9 +672,10 @@ decide the clamp of the prediction and that of the sample, and adds one such
 sum to ``a`` (``dpcm_sample`` of the reconstruction package). The predictor
 select, its offsets and both clamps are thereby settled beside the path of
 ``a``, and the second sample meets one adder and a comparison behind the
-first. The saturation is exact for every shift up to 10 (QP 19). The form is
-checked against ``dpcm_predict`` and ``recon_pow2`` on random chained sample
-pairs at the ends of the ranges (``make run-dec_recon_sample``). On every
+first. The saturation is exact for every level and every shift up to 10
+(QP 19). The form is checked against ``dpcm_predict`` and an integer
+``clamp(pred + q 2^s)`` on random chained sample pairs with levels of up to
+16 bits at the ends of the ranges (``make run-dec_recon_sample``). On every
 step of the unit tests the wavefront's checker compares both lines with
 ``dpcm_predict`` and a plain clamp, and it asserts the bound on the shift.
 
@@ -690,10 +691,16 @@ QP otherwise. In the build without block prediction a block-prediction block
 is given the component midpoints, and ``bp_unsupported`` pulses with its
 ``rec`` pulse.
 
-Levels arrive as 14-bit mapped values (``sch_val_t``). At 10 bits a corrupted
-group can parse with ``k = 13`` to a value of up to 16 bits, which that width
-does not carry. Such a block is rebuilt from the 14 bits it receives, in
-range but not as the slice format specification gives it.
+Levels arrive as 16-bit mapped values, the 14 bits of ``sch_val_t`` joined
+with the two of ``high``, and are unmapped on the take. The dequantization and
+the inverse transform of reconstruction are two bits wider than those of the
+encoder's transform package, so a transform block with a level above 14 bits
+is rebuilt as the slice format specification gives it. Block prediction limits
+each level to the range of ``sch_level_t`` before it rebuilds, which changes
+no sample, because a component spans fewer than 2,048 values and a step that
+large always clamps. ``make run-dec_recon_wide_levels`` rebuilds 328 blocks
+with such levels from corrupted 10-bit slices (144 transform, 109 DPCM and 75
+block-prediction blocks) and compares every pixel with the model.
 
 8.6 Line pair above
 -------------------

@@ -18,7 +18,6 @@ rtl/sch_rec_if.sv
 rtl/sch_step_if.sv
 rtl/sch_wr_if.sv
 rtl/sch_rd_if.sv
-rtl/sch_dblk_if.sv
 rtl/sch_pix_if.sv
 rtl/sch_regs_pkg.sv
 rtl/sch_regs_apb.sv
@@ -53,6 +52,7 @@ rtl/sch_fm_agent_wr.sv
 rtl/sch_fm_agent_rd.sv
 rtl/sch_fm_agent.sv
 rtl/sch_dec_parse_pkg.sv
+rtl/sch_dblk_if.sv
 rtl/sch_dec_parse_fetch.sv
 rtl/sch_dec_parse_buffer.sv
 rtl/sch_dec_parse_seq.sv

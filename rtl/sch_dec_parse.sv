@@ -39,6 +39,7 @@ module sch_dec_parse
     logic [QpW-1:0]   qp;
     logic [CostW-1:0] cost;
     sch_code_t        code;
+    level_high_t      high;
   } block_t;
 
   frame_state_e                                state;
@@ -319,6 +320,7 @@ module sch_dec_parse
       .block_qp      (block_in.qp),
       .block_cost    (block_in.cost),
       .block_code    (block_in.code),
+      .block_high    (block_in.high),
       .overrun_pulse (ctl.parse_overrun)
   );
 
@@ -345,5 +347,6 @@ module sch_dec_parse
   assign blk.qp   = block_out.qp;
   assign blk.cost = block_out.cost;
   assign blk.code = block_out.code;
+  assign blk.high = block_out.high;
 
 endmodule

@@ -6,58 +6,59 @@ module sch_dec_parse_demux
   import sch_pkg::*;
   import sch_dec_parse_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // the frame set is shared, so each unit reads only part of it
     /* verilator lint_off UNUSEDSIGNAL */
-    input  frame_t                          frame,
+    input  frame_t                            frame,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sch_qpt_t  [ QpTableEntries-1:0] qpt,
-    input  logic                            frame_init,
-    output logic                            parse_done,
+    input  sch_qpt_t    [ QpTableEntries-1:0] qpt,
+    input  logic                              frame_init,
+    output logic                              parse_done,
     // sequence
-    output logic                            advance,
-    input  logic      [                1:0] step,
-    input  sch_tag_t                        tag,
-    input  logic                            segment_end,
-    input  logic      [      SliceColW-1:0] col,
-    input  logic      [      BlockRowW-1:0] seg_row,
-    input  logic      [      SliceRowW-1:0] slice_row,
-    input  logic                            next_exists,
-    input  logic                            next_switch,
-    input  logic      [      SliceColW-1:0] next_col,
-    input  logic                            next_fresh,
-    input  logic      [      SliceRowW-1:0] next_slice_row,
+    output logic                              advance,
+    input  logic        [                1:0] step,
+    input  sch_tag_t                          tag,
+    input  logic                              segment_end,
+    input  logic        [      SliceColW-1:0] col,
+    input  logic        [      BlockRowW-1:0] seg_row,
+    input  logic        [      SliceRowW-1:0] slice_row,
+    input  logic                              next_exists,
+    input  logic                              next_switch,
+    input  logic        [      SliceColW-1:0] next_col,
+    input  logic                              next_fresh,
+    input  logic        [      SliceRowW-1:0] next_slice_row,
     // lookahead
-    output logic                            load_valid,
-    output logic                            load_back,
-    output logic      [      SliceColW-1:0] load_col,
-    output logic      [       LinePtrW-1:0] load_line,
-    output logic      [      LineByteW-1:0] load_drop,
-    output logic                            release_valid,
-    output logic                            release_keep,
-    output logic      [     SlotCountW-1:0] consume,
-    input  logic      [          HeadW-1:0] head,
-    input  logic      [LookaheadCountW-1:0] head_bytes,
+    output logic                              load_valid,
+    output logic                              load_back,
+    output logic        [      SliceColW-1:0] load_col,
+    output logic        [       LinePtrW-1:0] load_line,
+    output logic        [      LineByteW-1:0] load_drop,
+    output logic                              release_valid,
+    output logic                              release_keep,
+    output logic        [     SlotCountW-1:0] consume,
+    input  logic        [          HeadW-1:0] head,
+    input  logic        [LookaheadCountW-1:0] head_bytes,
     // window
-    output logic      [      SliceColW-1:0] base_col,
-    output logic      [      SliceRowW-1:0] base_row,
-    input  logic                            base_valid,
-    input  logic      [       LinePtrW-1:0] base_line,
-    output logic                            consumer_valid,
-    output logic      [      SliceColW-1:0] consumer_col,
-    output logic      [       LinePtrW-1:0] consumer_line,
-    output logic                            slice_end,
-    output logic      [      SliceColW-1:0] slice_end_col,
-    output logic      [      SliceRowW-1:0] slice_end_row,
+    output logic        [      SliceColW-1:0] base_col,
+    output logic        [      SliceRowW-1:0] base_row,
+    input  logic                              base_valid,
+    input  logic        [       LinePtrW-1:0] base_line,
+    output logic                              consumer_valid,
+    output logic        [      SliceColW-1:0] consumer_col,
+    output logic        [       LinePtrW-1:0] consumer_line,
+    output logic                              slice_end,
+    output logic        [      SliceColW-1:0] slice_end_col,
+    output logic        [      SliceRowW-1:0] slice_end_row,
     // blocks
-    output logic                            block_valid,
-    input  logic                            block_ready,
-    output sch_tag_t                        block_tag,
-    output logic      [            QpW-1:0] block_qp,
-    output logic      [          CostW-1:0] block_cost,
-    output sch_code_t                       block_code,
-    output logic                            overrun_pulse
+    output logic                              block_valid,
+    input  logic                              block_ready,
+    output sch_tag_t                          block_tag,
+    output logic        [            QpW-1:0] block_qp,
+    output logic        [          CostW-1:0] block_cost,
+    output sch_code_t                         block_code,
+    output level_high_t                       block_high,
+    output logic                              overrun_pulse
 );
 
   // ===========================================================================
@@ -239,6 +240,8 @@ module sch_dec_parse_demux
   logic        [      2:0][         KW-1:0] k_used;
   sch_code_t                                code;
   sch_code_t                                code_next;
+  level_high_t                              high;
+  level_high_t                              high_next;
   logic        [CostW-1:0]                  cost;
   logic        [CostW-1:0]                  cost_next;
 
@@ -261,9 +264,11 @@ module sch_dec_parse_demux
 
   always_comb begin
     code_next = code;
+    high_next = high;
     cost_next = cost;
     if (parsed.step == 2'd0) begin
       code_next         = '0;
+      high_next         = '0;
       code_next.mode    = parsed.mode;
       code_next.two     = parsed.two;
       code_next.map     = parsed.map;
@@ -274,6 +279,7 @@ module sch_dec_parse_demux
     for (int comp = 0; comp < 3; comp++) begin
       for (int v = 0; v < GroupValues; v++) begin
         code_next.comp[comp].val[GroupValues*parsed.step+v] = values[comp][v][ValW-1:0];
+        high_next[comp][GroupValues*parsed.step+v] = values[comp][v][LevelFullW-1:ValW];
       end
       code_next.comp[comp].k[parsed.step] = k_used[comp];
       code_next.comp[comp].len[parsed.step] = parsed.lengths[comp];
@@ -286,10 +292,12 @@ module sch_dec_parse_demux
   assign block_qp    = parsed.qp;
   assign block_cost  = cost_next;
   assign block_code  = code_next;
+  assign block_high  = high_next;
 
   always_ff @(posedge clk) begin
     if (parsed_valid) begin
       code <= code_next;
+      high <= high_next;
       cost <= cost_next;
     end
   end

@@ -41,6 +41,10 @@ package sch_dec_parse_pkg;
   localparam int LevelFullW = $clog2(QCap) + KMax;
   typedef logic [LevelFullW-1:0] level_full_t;
 
+  // Level bits above sch_val_t, passed beside the block code
+  localparam int LevelHighW = LevelFullW - ValW;
+  typedef logic [2:0][BlockPixels-1:0][LevelHighW-1:0] level_high_t;
+
   // ---------------------------------------------------------------------------
   // Funnels
   // ---------------------------------------------------------------------------

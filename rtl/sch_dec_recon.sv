@@ -64,7 +64,7 @@ module sch_dec_recon
       for (int comp = 0; comp < 3; comp++) begin
         in_blk.shift[comp] <= shift_of(comp, blk.qp);
         for (int i = 0; i < BlockPixels; i++) begin
-          in_blk.level[comp][i] <= unmap_signed(blk.code.comp[comp].val[i]);
+          in_blk.level[comp][i] <= rc_unmap({blk.high[comp][i], blk.code.comp[comp].val[i]});
         end
       end
       in_blk.fmt.depth10 <= depth10;

@@ -7,6 +7,7 @@ package sch_dec_recon_pkg;
   import sch_pkg::*;
   import sch_pred_pkg::*;
   import sch_xform_pkg::*;
+  import sch_dec_parse_pkg::LevelFullW;
 
   // ---------------------------------------------------------------------------
   // Line pair above
@@ -26,6 +27,24 @@ package sch_dec_recon_pkg;
   typedef sch_ycc_t [1:0][WinPixels-1:0] sch_window_t;
 
   // ---------------------------------------------------------------------------
+  // Parsed levels and transform widths
+  // ---------------------------------------------------------------------------
+  // Corrupted 10-bit data with k of 12 or 13 parses levels of up to 16 bits,
+  // two more than sch_level_t, and the inverse transform widens with them.
+  localparam int RcLevelW = LevelFullW;
+  localparam int RcDqW = RcLevelW + MfW + MaxShift;
+  localparam int RcHaarW = RcDqW + 1;
+  localparam int RcCoreW = RcHaarW + 3;
+  localparam int RcRoundW = RcCoreW - RoundShift + 1;
+
+  typedef logic signed [RcLevelW-1:0] rc_level_t;
+  typedef logic signed [RcDqW-1:0] rc_dq_t;
+  typedef logic signed [RcHaarW-1:0] rc_haar_t;
+  typedef logic signed [RcCoreW-1:0] rc_core_t;
+  typedef rc_haar_t [3:0] rc_haar4_t;
+  typedef rc_core_t [3:0] rc_core4_t;
+
+  // ---------------------------------------------------------------------------
   // Stage records
   // ---------------------------------------------------------------------------
   // Format of the frame a block belongs to, taken with the block
@@ -38,15 +57,15 @@ package sch_dec_recon_pkg;
   // Levels are unmapped and shifts decoded on the take, ahead of the
   // dequantization in the block stage.
   typedef struct packed {
-    sch_tag_t                          tag;
-    logic [QpW-1:0]                    qp;
-    sch_mode_e                         mode;
-    logic                              two;
-    logic [15:0]                       map;
-    logic [4:0]                        offset;
-    logic [2:0][ShiftW-1:0]            shift;
-    sch_level_t [2:0][BlockPixels-1:0] level;
-    rc_fmt_t                           fmt;
+    sch_tag_t                         tag;
+    logic [QpW-1:0]                   qp;
+    sch_mode_e                        mode;
+    logic                             two;
+    logic [15:0]                      map;
+    logic [4:0]                       offset;
+    logic [2:0][ShiftW-1:0]           shift;
+    rc_level_t [2:0][BlockPixels-1:0] level;
+    rc_fmt_t                          fmt;
   } rc_in_t;
 
   typedef struct packed {
@@ -58,11 +77,11 @@ package sch_dec_recon_pkg;
     logic                                     left_edge;
     logic                                     above;
     logic [2:0][ShiftW-1:0]                   shift;
-    sch_level_t [2:0][BlockPixels-1:0]        level;
+    rc_level_t [2:0][BlockPixels-1:0]         level;
     sch_ycc_t [BlockW:0]                      upper;
     logic [NumPredictors-1:0][ChooseErrW-1:0] error;
     sch_smp_t [2:0][1:0]                      half_pred;
-    xf_ihaar_t [2:0][1:0][1:0][3:0]           haar;
+    rc_haar_t [2:0][1:0][1:0][3:0]            haar;
     sch_blk_t                                 pix;
   } rc_pre_t;
 
@@ -107,14 +126,13 @@ package sch_dec_recon_pkg;
   } rc_pair_t;
 
   // Dequantized step q 2^s of a DPCM sample, saturated to 12 bits. A prediction
-  // in range plus 2047 or minus 2048 always clamps, so the sample equals that
-  // of recon_pow2 wherever its 25-bit sum does not wrap, which holds for every
-  // shift up to 10 (QP 19).
-  function automatic rc_delta_t dpcm_delta(sch_level_t q, logic [ShiftW-1:0] s);
-    logic signed [LevelW+10:0] full;
-    full = (LevelW + 11)'(q) <<< s;
-    if (full > (LevelW + 11)'(2 ** (DeltaW - 1) - 1)) return {1'b0, {(DeltaW - 1) {1'b1}}};
-    if (full < -(LevelW + 11)'(2 ** (DeltaW - 1))) return {1'b1, {(DeltaW - 1) {1'b0}}};
+  // in range plus 2047 or minus 2048 always clamps, so the sample equals
+  // clamp(pred + q 2^s) for every level and every shift up to 10 (QP 19).
+  function automatic rc_delta_t dpcm_delta(rc_level_t q, logic [ShiftW-1:0] s);
+    logic signed [RcLevelW+10:0] full;
+    full = (RcLevelW + 11)'(q) <<< s;
+    if (full > (RcLevelW + 11)'(2 ** (DeltaW - 1) - 1)) return {1'b0, {(DeltaW - 1) {1'b1}}};
+    if (full < -(RcLevelW + 11)'(2 ** (DeltaW - 1))) return {1'b1, {(DeltaW - 1) {1'b0}}};
     return DeltaW'(full);
   endfunction
 
@@ -172,6 +190,62 @@ package sch_dec_recon_pkg;
     if (StepW'(a) < bottom - rise) return SmpW'(low);
     sum = StepW'(a) + rise;
     return halved ? SmpW'(sum >>> 1) : SmpW'(sum);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Level unmapping and limits
+  // ---------------------------------------------------------------------------
+  function automatic rc_level_t rc_unmap(logic [RcLevelW-1:0] m);
+    return m[0] ? -$signed({1'b0, m[RcLevelW-1:1]}) - 1 : $signed({1'b0, m[RcLevelW-1:1]});
+  endfunction
+
+  // Level for recon_pow2, limited to the range of sch_level_t. A level at or
+  // past either end clamps every sample, because a component spans fewer
+  // than 2048 values.
+  function automatic sch_level_t rc_level_limit(rc_level_t q);
+    if (q > RcLevelW'(2 ** (LevelW - 1) - 1)) return {1'b0, {(LevelW - 1) {1'b1}}};
+    if (q < -RcLevelW'(2 ** (LevelW - 1))) return {1'b1, {(LevelW - 1) {1'b0}}};
+    return LevelW'(q);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Inverse transform at the parsed level width
+  // ---------------------------------------------------------------------------
+  // The steps follow xf_dequant_mul, xf_haar_inv, xf_core_inv and xf_recon of
+  // the transform package, two bits wider.
+  function automatic rc_dq_t rc_dequant_mul(rc_level_t level, int unsigned freq,
+                                            logic [ShiftW-1:0] s);
+    rc_dq_t product;
+    product = RcDqW'(level) * $signed({1'b0, xf_mf(freq)});
+    return product <<< s;
+  endfunction
+
+  function automatic rc_haar_t rc_haar_inv(rc_dq_t sum, rc_dq_t diff, logic line);
+    return line ? RcHaarW'(sum) - RcHaarW'(diff) : RcHaarW'(sum) + RcHaarW'(diff);
+  endfunction
+
+  function automatic rc_core4_t rc_core_inv(rc_haar4_t a);
+    rc_core_t a0, a1, a2, a3;
+    rc_core4_t x;
+    a0   = RcCoreW'(a[0]);
+    a1   = RcCoreW'(a[1]);
+    a2   = RcCoreW'(a[2]);
+    a3   = RcCoreW'(a[3]);
+    x[0] = a0 + a2 + (a1 <<< 1) + a3;
+    x[1] = a0 - a2 + a1 - (a3 <<< 1);
+    x[2] = a0 - a2 - a1 + (a3 <<< 1);
+    x[3] = a0 + a2 - (a1 <<< 1) - a3;
+    return x;
+  endfunction
+
+  function automatic sch_smp_t rc_recon(rc_core_t x, sch_smp_t pred, int comp, logic depth10);
+    logic signed [RcRoundW-1:0] upper;
+    logic signed [  RcRoundW:0] sum;
+    upper = RcRoundW'(x >>> RoundShift) + RcRoundW'(x[RoundShift-1]);
+    sum   = (RcRoundW + 1)'(upper) + (RcRoundW + 1)'(pred);
+    if (sum < (RcRoundW + 1)'(comp_low(comp, depth10))) return comp_low(comp, depth10);
+    if (sum > (RcRoundW + 1)'(comp_high(comp, depth10))) return comp_high(comp, depth10);
+    return SmpW'(sum);
   endfunction
 
 endpackage

@@ -41,19 +41,19 @@ module sch_dec_recon_prep
   // Block fields
   // ===========================================================================
 
-  logic                                                      depth10;
-  logic                                                      left_edge;
-  logic                                                      above;
-  logic       [              2:0][     ShiftW-1:0]           shift;
-  sch_level_t [              2:0][BlockPixels-1:0]           level;
-  logic       [NumPredictors-1:0][ ChooseErrW-1:0]           error;
-  sch_smp_t   [              2:0][            1:0]           half_pred;
-  xf_ihaar_t  [              2:0][            1:0][1:0][3:0] haar;
-  sch_blk_t                                                  pix;
-  sch_val_t   [              2:0][BlockPixels-1:0]           code;
-  logic       [    BlockColW-1:0]                            right;
-  logic       [              5:0]                            low;
-  logic       [              5:0]                            high;
+  logic                                                     depth10;
+  logic                                                     left_edge;
+  logic                                                     above;
+  logic      [              2:0][     ShiftW-1:0]           shift;
+  rc_level_t [              2:0][BlockPixels-1:0]           level;
+  logic      [NumPredictors-1:0][ ChooseErrW-1:0]           error;
+  sch_smp_t  [              2:0][            1:0]           half_pred;
+  rc_haar_t  [              2:0][            1:0][1:0][3:0] haar;
+  sch_blk_t                                                 pix;
+  sch_val_t  [              2:0][BlockPixels-1:0]           code;
+  logic      [    BlockColW-1:0]                            right;
+  logic      [              5:0]                            low;
+  logic      [              5:0]                            high;
 
   assign depth10 = blk.fmt.depth10;
   assign left_edge = blk.tag.col == '0;
@@ -64,11 +64,12 @@ module sch_dec_recon_prep
   assign level = blk.level;
 
   // Midpoint codes and two-color colours travel as levels, so they are
-  // mapped back to their coded values.
+  // mapped back to their coded values. Their fields are narrower than
+  // sch_val_t.
   always_comb begin
     for (int comp = 0; comp < 3; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        code[comp][i] = map_signed(level[comp][i]);
+        code[comp][i] = map_signed(LevelW'(level[comp][i]));
       end
     end
   end
@@ -150,11 +151,11 @@ module sch_dec_recon_prep
         end
         half_pred[comp][half] = xf_half_pred(above_half, above, comp, depth10);
         for (int freq = 0; freq < 4; freq++) begin
-          xf_dq_t sum_value, diff_value;
-          sum_value  = xf_dequant_mul(level[comp][xf_index(freq, 0, half)], freq, shift[comp]);
-          diff_value = xf_dequant_mul(level[comp][xf_index(freq, 1, half)], freq, shift[comp]);
+          rc_dq_t sum_value, diff_value;
+          sum_value  = rc_dequant_mul(level[comp][xf_index(freq, 0, half)], freq, shift[comp]);
+          diff_value = rc_dequant_mul(level[comp][xf_index(freq, 1, half)], freq, shift[comp]);
           for (int line = 0; line < 2; line++) begin
-            haar[comp][half][line][freq] = xf_haar_inv(sum_value, diff_value, line[0]);
+            haar[comp][half][line][freq] = rc_haar_inv(sum_value, diff_value, line[0]);
           end
         end
       end
@@ -207,8 +208,12 @@ module sch_dec_recon_prep
             for (int comp = 0; comp < 3; comp++) begin
               sch_smp_t reference;
               reference = above ? get_comp(source, comp) : comp_mid(comp, depth10);
-              pix[i] = set_comp(pix[i], comp,
-                                recon_pow2(reference, level[comp][i], shift[comp], comp, depth10));
+              pix[i] = set_comp(
+                pix[i],
+                comp,
+                recon_pow2(
+                  reference, rc_level_limit(level[comp][i]), shift[comp], comp, depth10)
+              );
             end
           end
         end

@@ -31,13 +31,13 @@ module sch_dec_recon_wave
     for (int comp = 0; comp < 3; comp++) begin
       for (int half = 0; half < 2; half++) begin
         for (int line = 0; line < 2; line++) begin
-          xf_icore4_t x;
-          x = xf_core_inv(pre.haar[comp][half][line]);
+          rc_core4_t x;
+          x = rc_core_inv(pre.haar[comp][half][line]);
           for (int j = 0; j < 4; j++) begin
             xform_pix[BlockW*line+4*half+j] = set_comp(
               xform_pix[BlockW*line+4*half+j],
               comp,
-              xf_recon(
+              rc_recon(
                 x[j], pre.half_pred[comp][half], comp, pre.depth10)
             );
           end

@@ -27,7 +27,8 @@ bind sch_dec_parse sch_dec_parse_chk u_sch_dec_parse_chk (
     .blk_tag        (blk.tag),
     .blk_qp         (blk.qp),
     .blk_cost       (blk.cost),
-    .blk_code       (blk.code)
+    .blk_code       (blk.code),
+    .blk_high       (blk.high)
 );
 
 bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (

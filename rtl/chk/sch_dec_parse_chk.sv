@@ -4,6 +4,7 @@
 
 module sch_dec_parse_chk
   import sch_pkg::*;
+  import sch_dec_parse_pkg::level_high_t;
 (
     input logic                        clk,
     input logic                        rst_n,
@@ -29,11 +30,13 @@ module sch_dec_parse_chk
     input sch_tag_t                    blk_tag,
     input logic        [      QpW-1:0] blk_qp,
     input logic        [    CostW-1:0] blk_cost,
-    input sch_code_t                   blk_code
+    input sch_code_t                   blk_code,
+    input level_high_t                 blk_high
 );
 
   localparam int CmdW = 1 + SliceIdxW + SliceRowW + BeatOffW + BurstLenW + RdTagW;
-  localparam int BlockEntryW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
+  localparam int HighW = $bits(level_high_t);
+  localparam int BlockEntryW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t) + HighW;
 
   // ===========================================================================
   // Handshakes
@@ -56,7 +59,7 @@ module sch_dec_parse_chk
       .rst_n(rst_n),
       .valid(blk_valid),
       .ready(blk_ready),
-      .data ({blk_tag, blk_qp, blk_cost, blk_code})
+      .data ({blk_tag, blk_qp, blk_cost, blk_code, blk_high})
   );
 
   a_reset_r_ready :

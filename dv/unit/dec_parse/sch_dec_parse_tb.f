@@ -4,13 +4,13 @@ rtl/sch_xform_pkg.sv
 rtl/sch_rd_if.sv
 rtl/sch_cfg_if.sv
 rtl/sch_ctl_if.sv
-rtl/sch_dblk_if.sv
 rtl/sch_pix_if.sv
 rtl/sch_rec_if.sv
 rtl/sch_axis_if.sv
 -f rtl/sch_lib.f
 -f dv/models/models.f
 rtl/sch_dec_parse_pkg.sv
+rtl/sch_dblk_if.sv
 rtl/sch_dec_parse_header.sv
 rtl/sch_dec_parse_group.sv
 rtl/sch_dec_parse_rate.sv

@@ -19,6 +19,7 @@ module sch_dec_parse_tb #(
     parameter bit RATE_COVER    = 1'b0,
     parameter bit MODEL         = 1'b0,
     parameter int FRAMES        = 2,
+    parameter int REQUIRE_WIDE  = 0,
     parameter int LATENCY       = 40,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
@@ -791,13 +792,15 @@ module sch_dec_parse_tb #(
         level = sch_dp_trace_level(index, comp, i);
         // a flat block's second colour is not parsed
         if (mode == ModeTwo && two == 0 && i == 1) level = 0;
-        if (int'(dblk.code.comp[comp].val[i]) != (level & ((1 << ValW) - 1))) begin
+        if (int'({dblk.high[comp][i], dblk.code.comp[comp].val[i]}) != level) begin
           fail($sformatf(
                "block %0d comp %0d level %0d is %0d, model %0d",
                index,
                comp,
                i,
-               dblk.code.comp[comp].val[i],
+               {
+                 dblk.high[comp][i], dblk.code.comp[comp].val[i]
+               },
                level
                ));
         end
@@ -861,13 +864,8 @@ module sch_dec_parse_tb #(
   int      image_r         [];
   int      image_g         [];
   int      image_b         [];
-  int      image_block     [];
-  int      block_at        [longint];
-  bit      excused         [];
   int      wide_blocks;
-  int      wide_recs;
-  int      carried_recs;
-  int      excused_pixels;
+  int      wide_total;
 
   function automatic int clamp_pixel(int value);
     if (value < 0) return 0;
@@ -877,47 +875,6 @@ module sch_dec_parse_tb #(
 
   function automatic longint block_key(int slice, int n);
     return longint'(slice) * (longint'(1) << BlockNumW) + n;
-  endfunction
-
-  // Whether the reconstruction of the block reads one that was excused, by
-  // the neighbours each mode takes from the same slice
-  function automatic bit reads_excused(expect_t entry);
-    int slice;
-    int row;
-    int col;
-    int blocks;
-    int first;
-    int last;
-    slice  = int'(entry.tag.slice);
-    row    = int'(entry.tag.row);
-    col    = int'(entry.tag.col);
-    blocks = int'(entry.tag.slice_blocks);
-    if (col > 0 && entry.code.mode == ModeDpcm) begin
-      if (excused[block_at[block_key(slice, row*blocks+col-1)]]) return 1'b1;
-    end
-    if (row == 0) return 1'b0;
-    case (entry.code.mode)
-      ModeXform: begin
-        first = col;
-        last  = col;
-      end
-      ModeDpcm: begin
-        first = col > 0 ? col - 1 : col;
-        last  = col;
-      end
-      ModeBp: begin
-        if (!SCH_HAS_BP) return 1'b0;
-        first = 8 * col + entry.code.offset - 16;
-        last  = first + 7;
-        first = first < 0 ? 0 : (first > 8 * blocks - 1 ? 8 * blocks - 1 : first) / 8;
-        last  = last < 0 ? 0 : (last > 8 * blocks - 1 ? 8 * blocks - 1 : last) / 8;
-      end
-      default: return 1'b0;
-    endcase
-    for (int above = first; above <= last; above++) begin
-      if (excused[block_at[block_key(slice, (row-1)*blocks+above)]]) return 1'b1;
-    end
-    return 1'b0;
   endfunction
 
   // Reconstruction of block index of the model's decoder trace
@@ -986,8 +943,6 @@ module sch_dec_parse_tb #(
     image_r = new[FRAME_W * FRAME_H];
     image_g = new[FRAME_W * FRAME_H];
     image_b = new[FRAME_W * FRAME_H];
-    image_block = new[FRAME_W * FRAME_H];
-    block_at.delete();
     wide_blocks = 0;
     for (int r = 0; r < Sr; r++) begin
       for (int j = 0; j < Segments; j++) begin
@@ -1016,7 +971,6 @@ module sch_dec_parse_tb #(
             entry.code             = slice_codes[r*Spr+c][j*blocks+col];
             entry                  = rebuild(entry, expected.size());
             if (entry.wide) wide_blocks++;
-            block_at[block_key(r*Spr+c, j*blocks+col)] = expected.size();
             if (entry.code.mode == ModeBp) frame_bp_blocks++;
             if (entry.code.mode == ModeDpcm) dpcm_blocks++;
             if (entry.code.qp != QP_INIT) qp_moved++;
@@ -1034,7 +988,6 @@ module sch_dec_parse_tb #(
               image_g[index] = clamp_pixel(entry.cg[i] + t);
               image_b[index] = clamp_pixel(t - (entry.co[i] >>> 1));
               image_r[index] = clamp_pixel(t - (entry.co[i] >>> 1) + entry.co[i]);
-              image_block[index] = expected.size();
               modelled = sch_dp_pixel(index % FRAME_W, index / FRAME_W);
               if ((image_r[index] | image_g[index] << 10 | image_b[index] << 20) != modelled) begin
                 $fatal(1, "pixel %0d,%0d: colour conversion disagrees with the model",
@@ -1181,15 +1134,15 @@ module sch_dec_parse_tb #(
     end
     for (int comp = 0; comp < 3; comp++) begin
       for (int i = 0; i < 16; i++) begin
-        // A level above ValW bits, parsed only from corrupted data, is passed
-        // on reduced to ValW bits
-        if (int'(dblk.code.comp[comp].val[i]) != (entry.code.val[comp][i] & ((1 << ValW) - 1))) begin
+        if (int'({dblk.high[comp][i], dblk.code.comp[comp].val[i]}) != entry.code.val[comp][i]) begin
           fail($sformatf(
                "block %0d comp %0d value %0d is %0d, expected %0d",
                blocks_seen,
                comp,
                i,
-               dblk.code.comp[comp].val[i],
+               {
+                 dblk.high[comp][i], dblk.code.comp[comp].val[i]
+               },
                entry.code.val[comp][i]
                ));
         end
@@ -1225,7 +1178,6 @@ module sch_dec_parse_tb #(
   task automatic check_rec();
     expect_t entry;
     int      qp;
-    bit      differs;
     if (recs_seen >= expected.size()) begin
       fail("reconstruction beyond the frame");
       return;
@@ -1235,32 +1187,6 @@ module sch_dec_parse_tb #(
     if (rec.tag !== entry.tag || int'(rec.mode) != entry.code.mode || int'(rec.qp) != qp) begin
       fail($sformatf("reconstruction %0d tag, mode %0d or qp %0d wrong", recs_seen, rec.mode, rec.qp
            ));
-    end
-    differs = 1'b0;
-    for (int i = 0; i < 16; i++) begin
-      if (int'(rec.pix[i].y) != entry.y[i] || int'(rec.pix[i].co) != entry.co[i]
-          || int'(rec.pix[i].cg) != entry.cg[i]) begin
-        differs = 1'b1;
-      end
-    end
-    // The reconstruction receives a level above ValW bits cut to ValW bits,
-    // while the model keeps it whole. Such a block, and one that reads such a
-    // block where the two differ, is counted instead of compared.
-    if (differs && entry.wide) begin
-      wide_recs++;
-      excused[recs_seen] = 1'b1;
-      $display(
-          "INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) has a level above %0d bits, pixels not compared",
-          recs_seen, entry.tag.slice, entry.tag.n, ValW);
-      return;
-    end
-    if (differs && reads_excused(entry)) begin
-      carried_recs++;
-      excused[recs_seen] = 1'b1;
-      $display(
-          "INFO sch_dec_parse_tb: reconstruction %0d (slice %0d block %0d) reads a block with a level above %0d bits, pixels not compared",
-          recs_seen, entry.tag.slice, entry.tag.n, ValW);
-      return;
     end
     for (int i = 0; i < 16; i++) begin
       if (int'(rec.pix[i].y) != entry.y[i] || int'(rec.pix[i].co) != entry.co[i]
@@ -1298,10 +1224,6 @@ module sch_dec_parse_tb #(
       index = line * FRAME_W + x + p;
       if (axis.tdata[30*p+:30] !== {10'(image_b[index]), 10'(image_g[index]), 10'(image_r[index])})
       begin
-        if (excused[image_block[index]] && !$isunknown(axis.tdata[30*p+:30])) begin
-          excused_pixels++;
-          continue;
-        end
         fail($sformatf(
              "pixel %0d,%0d is %h, expected %0d %0d %0d",
              x + p,
@@ -1400,7 +1322,6 @@ module sch_dec_parse_tb #(
       beats_seen    = 0;
       overruns_seen = 0;
       bp_seen       = 0;
-      excused       = new[expected.size()];
       memory_reset();
     end
 
@@ -1539,6 +1460,7 @@ module sch_dec_parse_tb #(
              Spr, Sr, frame_overruns);
     $display("INFO sch_dec_parse_tb: %0d blocks per frame with a level above %0d bits",
              wide_blocks, ValW);
+    wide_total += wide_blocks;
     $display(
         "INFO sch_dec_parse_tb: %0d blocks off QP_INIT, %0d QP table reads clamped, %0d groups with a carried k, %0d DPCM blocks",
         qp_moved, qp_clamped, k_carried, dpcm_blocks);
@@ -1603,9 +1525,10 @@ module sch_dec_parse_tb #(
     if (MODEL && model_checked < blocks_total) begin
       fail($sformatf("%0d blocks checked against the model of %0d", model_checked, blocks_total));
     end
-    $display(
-        "INFO sch_dec_parse_tb: reconstructions not compared: %0d with a level above %0d bits, %0d reading such a block; %0d output pixels of them not compared",
-        wide_recs, ValW, carried_recs, excused_pixels);
+    if (wide_total < REQUIRE_WIDE) begin
+      fail($sformatf(
+           "%0d blocks with a level above %0d bits, %0d required", wide_total, ValW, REQUIRE_WIDE));
+    end
     if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
     if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
     if (errors == 0) begin

@@ -37,7 +37,7 @@ TEST_dec_parse_single       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_
 TEST_dec_parse_single_rate  = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,7,$(DEC_PARSE_SINGLE) THROUGHPUT=1)
 TEST_dec_parse_tall         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,8,$(DEC_PARSE_TALL))
 TEST_dec_parse_corrupt      = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,9,$(DEC_PARSE_NARROW) CORRUPT=1)
-TEST_dec_parse_corrupt_wide = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,10,$(DEC_PARSE_WIDE) CORRUPT=1)
+TEST_dec_parse_corrupt_wide = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,10,$(DEC_PARSE_WIDE) CORRUPT=1 REQUIRE_WIDE=40)
 TEST_dec_parse_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,11,$(DEC_PARSE_NARROW) MID_RESET=1)
 TEST_dec_parse_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,12,$(DEC_PARSE_SMALL) SCH_HAS_BP=0)
 TEST_dec_parse_no10         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,13,$(DEC_PARSE_SMALL) SCH_HAS_10BIT=0)

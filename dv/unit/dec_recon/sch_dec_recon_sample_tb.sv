@@ -45,20 +45,26 @@ module sch_dec_recon_sample_tb
     endcase
   endfunction
 
-  // Level of any 14-bit value, mostly small as in coded blocks
-  function automatic sch_level_t level();
-    case ($urandom() % 6)
+  // Level of any parsed width, mostly small as in coded blocks
+  function automatic rc_level_t level();
+    case ($urandom() % 7)
       0:
-      return $urandom() % 2 ? sch_level_t'(2 ** (LevelW - 1) - 1) : sch_level_t'(-(2 ** (LevelW - 1)));
-      1: return sch_level_t'($urandom());
-      default: return sch_level_t'(int'($urandom() % 65) - 32);
+      return $urandom() % 2 ? rc_level_t'(2 ** (RcLevelW - 1) - 1) : rc_level_t'(-(2 ** (RcLevelW - 1)));
+      1: return rc_level_t'($urandom());
+      2: return rc_level_t'(sch_level_t'($urandom()));
+      default: return rc_level_t'(int'($urandom() % 65) - 32);
     endcase
   endfunction
 
+  // clamp(pred + q 2^s) in integers, as the slice format specification gives it
   function automatic sch_smp_t reference(logic [2:0] pred, sch_smp_t a, sch_smp_t b, sch_smp_t c,
-                                         sch_level_t q, logic [ShiftW-1:0] s, int comp,
+                                         rc_level_t q, logic [ShiftW-1:0] s, int comp,
                                          logic depth10);
-    return recon_pow2(dpcm_predict(pred, a, b, c, comp, depth10), q, s, comp, depth10);
+    longint sum;
+    sum = longint'(dpcm_predict(pred, a, b, c, comp, depth10)) + longint'(q) * (longint'(1) << s);
+    if (sum < longint'(comp_low(comp, depth10))) return comp_low(comp, depth10);
+    if (sum > longint'(comp_high(comp, depth10))) return comp_high(comp, depth10);
+    return SmpW'(sum);
   endfunction
 
   initial begin
@@ -75,7 +81,7 @@ module sch_dec_recon_sample_tb
       int comp;
       logic [ShiftW-1:0] shift;
       sch_smp_t a, b0, c0, b1, r0, r1, fast0, fast1, predicted;
-      sch_level_t q0, q1;
+      rc_level_t q0, q1;
       rc_delta_t d0, d1;
 
       pred    = 3'($urandom() % 8);
@@ -123,7 +129,7 @@ module sch_dec_recon_sample_tb
       if (r0 == comp_low(comp, depth10)) clamped_low++;
       predicted = dpcm_predict(pred, a, b0, c0, comp, depth10);
       if (predicted != dpcm_predict(pred, a, b0, c0, comp, 1'b1)) clamped_predictions++;
-      if ((LevelW + 11)'(q0) <<< shift != (LevelW + 11)'(d0)) saturated++;
+      if ((RcLevelW + 11)'(q0) <<< shift != (RcLevelW + 11)'(d0)) saturated++;
     end
 
     if (clamped_high == 0 || clamped_low == 0 || clamped_predictions == 0 || saturated == 0) begin

@@ -4,6 +4,7 @@ rtl/sch_xform_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_cfg_if.sv
 rtl/sch_ctl_if.sv
+rtl/sch_dec_parse_pkg.sv
 rtl/sch_dblk_if.sv
 rtl/sch_pix_if.sv
 rtl/sch_rec_if.sv

@@ -19,6 +19,7 @@ module sch_dec_recon_tb #(
     parameter bit THROUGHPUT    = 1'b0,
     parameter bit REQUIRE_DPCM  = 1'b0,
     parameter int REQUIRE_MODES = 0,
+    parameter int REQUIRE_WIDE  = 0,
     parameter int STALL         = 30,
     parameter int GAP           = 6,
     parameter bit SCH_HAS_10BIT = 1'b1,
@@ -26,6 +27,7 @@ module sch_dec_recon_tb #(
 );
 
   import sch_pkg::*;
+  import sch_dec_parse_pkg::level_high_t;
 
   import "DPI-C" function int rc_frame(
     input int frame_w,
@@ -178,6 +180,7 @@ module sch_dec_recon_tb #(
     sch_tag_t       tag;
     logic [QpW-1:0] qp;
     sch_code_t      code;
+    level_high_t    high;
     int             block_qp;
     bit             wide;
     sch_blk_t       pix;
@@ -218,6 +221,7 @@ module sch_dec_recon_tb #(
   int unsigned edge_dpcm = 0;
   int unsigned edge_dpcm_corner = 0;
   int unsigned wide_blocks = 0;
+  int unsigned wide_count[NumModes];
   int unsigned overrun_frames = 0;
   int unsigned bp_frames = 0;
   int unsigned qp_seen = 0;
@@ -270,6 +274,7 @@ module sch_dec_recon_tb #(
       for (int comp = 0; comp < 3; comp++) begin
         for (int i = 0; i < BlockPixels; i++) begin
           block.code.comp[comp].val[i] = ValW'(rc_level(index, comp, i));
+          block.high[comp][i]          = rc_level(index, comp, i) >> ValW;
         end
         for (int g = 0; g < 4; g++) begin
           block.code.comp[comp].k[g]   = KW'($urandom);
@@ -284,7 +289,10 @@ module sch_dec_recon_tb #(
         edge_dpcm++;
         if (predictor >= 3 && predictor <= 6) edge_dpcm_corner++;
       end
-      if (block.wide) wide_blocks++;
+      if (block.wide) begin
+        wide_blocks++;
+        wide_count[block.code.mode]++;
+      end
       qp_seen |= 1 << block.qp;
       frame_blocks.push_back(block);
     end
@@ -313,6 +321,7 @@ module sch_dec_recon_tb #(
       dblk.qp    = frame_blocks[index].qp;
       dblk.cost  = CostW'($urandom);
       dblk.code  = frame_blocks[index].code;
+      dblk.high  = frame_blocks[index].high;
       forever begin
         bit ready;
         ready = dblk.ready;
@@ -325,6 +334,7 @@ module sch_dec_recon_tb #(
       dblk.valid = 1'b0;
       dblk.tag   = sch_tag_t'({$urandom, $urandom, $urandom, $urandom});
       dblk.code  = sch_code_t'({32{$urandom}});
+      dblk.high  = level_high_t'({4{$urandom}});
       if (stall_in) return;
       if (THROUGHPUT) repeat (BlockClocks - 1) @(negedge clk);
     end
@@ -366,7 +376,6 @@ module sch_dec_recon_tb #(
       fail($sformatf(
            "block %0d tag differs (slice %0d n %0d)", checked, block.tag.slice, block.tag.n));
     end
-    if (block.wide) return;
     for (int i = 0; i < BlockPixels; i++) begin
       if (dpix.pix[i] !== block.pix[i]) begin
         fail($sformatf(
@@ -462,6 +471,15 @@ module sch_dec_recon_tb #(
       if (REQUIRE_MODES[mode] && mode_count[mode] == 0)
         fail($sformatf("no block of mode %0d", mode));
     end
+    if (wide_blocks < REQUIRE_WIDE) begin
+      fail($sformatf(
+           "%0d blocks with a level above %0d bits, %0d required", wide_blocks, ValW, REQUIRE_WIDE
+           ));
+    end
+    if (REQUIRE_WIDE > 0 && (wide_count[ModeXform] == 0 || wide_count[ModeDpcm] == 0
+        || (SCH_HAS_BP && wide_count[ModeBp] == 0))) begin
+      fail("a mode with Golomb-Rice levels has no block with a level above 14 bits");
+    end
     if (REQUIRE_DPCM && mode_count[ModeDpcm] != FrameBlocks * FRAMES) begin
       fail($sformatf("%0d of %0d blocks are DPCM", mode_count[ModeDpcm], FrameBlocks * FRAMES));
     end
@@ -479,8 +497,10 @@ module sch_dec_recon_tb #(
     $display(
         "INFO sch_dec_recon_tb: %0d DPCM blocks at a slice's left edge below its first row, %0d of them with a predictor that reads c",
         edge_dpcm, edge_dpcm_corner);
-    $display("INFO sch_dec_recon_tb: %0d overrun frames, %0d unchecked wide blocks",
-             overrun_frames, wide_blocks);
+    $display("INFO sch_dec_recon_tb: %0d overrun frames", overrun_frames);
+    $display(
+        "INFO sch_dec_recon_tb: %0d blocks with a level above %0d bits: xform %0d dpcm %0d bp %0d",
+        wide_blocks, ValW, wide_count[ModeXform], wide_count[ModeDpcm], wide_count[ModeBp]);
     if (errors == 0) begin
       $display("PASS sch_dec_recon_tb: %0d frames, %0d blocks checked", FRAMES, checked);
     end else begin

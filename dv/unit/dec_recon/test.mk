@@ -16,13 +16,15 @@ DEC_RECON_LONE   := FRAME_W=64 FRAME_H=24 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 
 DEC_RECON_PAIR   := FRAME_W=72 FRAME_H=24 SLICE_W=64 SLICE_H=4 BPP=10 DEPTH10=1 QP_INIT=2
 DEC_RECON_QP8    := FRAME_W=136 FRAME_H=12 SLICE_W=72 SLICE_H=6 BPP=8 QP_SWEEP=1 FRAMES=16
 DEC_RECON_QP10   := FRAME_W=200 FRAME_H=8 SLICE_W=96 SLICE_H=4 BPP=10 DEPTH10=1 QP_SWEEP=1 FRAMES=20
+DEC_RECON_DEEP   := FRAME_W=1920 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=2
 
 UNIT_TESTS += dec_recon_small dec_recon_narrow dec_recon_wide dec_recon_wide8 dec_recon_spr17 \
   dec_recon_single dec_recon_tall dec_recon_lone dec_recon_qp8 dec_recon_qp10 \
   dec_recon_extremes dec_recon_flat dec_recon_noise dec_recon_corrupt dec_recon_corrupt_wide \
   dec_recon_nobp dec_recon_no10 dec_recon_reset dec_recon_random_start dec_recon_random_above \
   dec_recon_random_wave dec_recon_rate_dpcm \
-  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator dec_recon_sample
+  dec_recon_rate_mixed dec_recon_rate_lone dec_recon_rate_pair dec_recon_verilator dec_recon_sample \
+  dec_recon_wide_levels
 
 TEST_dec_recon_small        = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,201,$(DEC_RECON_SMALL) FRAMES=6 REQUIRE_MODES=31)
 TEST_dec_recon_narrow       = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,202,$(DEC_RECON_NARROW) FRAMES=6)
@@ -51,3 +53,4 @@ TEST_dec_recon_rate_lone    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_
 TEST_dec_recon_rate_pair    = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,224,$(DEC_RECON_PAIR) THROUGHPUT=1 MASK=2 CONTENT=1 FRAMES=3)
 TEST_dec_recon_verilator    = $(call verilator_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,223,$(DEC_RECON_NARROW) MID_RESET=1,dec_recon)
 TEST_dec_recon_sample       = $(call sim_cmd,$(DEC_RECON_SAMPLE_LIST),sch_dec_recon_sample_tb,227,)
+TEST_dec_recon_wide_levels  = $(call sim_cmd,$(DEC_RECON_TB_LIST),sch_dec_recon_tb,228,$(DEC_RECON_DEEP) CORRUPT=1 FRAMES=2 REQUIRE_WIDE=100)
