@@ -22,6 +22,7 @@ module sch_fifo #(
   localparam int PointerWidth = BodyDepth > 1 ? $clog2(BodyDepth) : 1;
   localparam int CountWidth = $clog2(DEPTH + 1);
   localparam int BodyCountWidth = $clog2(BodyDepth + 1);
+  localparam int ReadCodes = 2 ** PointerWidth;
 
   if (DEPTH < 2) begin : g_bad_depth
     $error("sch_fifo: DEPTH must be at least 2");
@@ -37,6 +38,7 @@ module sch_fifo #(
   logic [  PointerWidth-1:0] read_pointer;
   logic [BodyCountWidth-1:0] body_count;
   logic [         WIDTH-1:0] body          [BodyDepth];
+  logic [         WIDTH-1:0] body_read_tree[ReadCodes];
   logic [         WIDTH-1:0] body_head;
 
   assign push = in_valid && in_ready;
@@ -51,14 +53,20 @@ module sch_fifo #(
   assign body_read = head_load && body_count != '0;
   assign body_write = push && !(head_load && body_count == '0);
 
-  // The pointers are wider than the body where DEPTH - 1 is not a power of
-  // two, so entries are selected by compare to keep every access in range.
+  // Where DEPTH - 1 is not a power of two, the pointer codes past the last
+  // entry never occur. The read tree gives each of them the entry in the
+  // lower half, so every read is in range and the tree keeps its depth.
+  function automatic int tree_entry(int code);
+    return code < BodyDepth ? code : code - ReadCodes / 2;
+  endfunction
+
   always_comb begin
-    body_head = '0;
-    for (int i = 0; i < BodyDepth; i++) begin
-      body_head = body_head | (read_pointer == PointerWidth'(i) ? body[i] : '0);
+    for (int i = 0; i < ReadCodes; i++) begin
+      body_read_tree[i] = body[tree_entry(i)];
     end
   end
+
+  assign body_head = body_read_tree[read_pointer];
 
   always_ff @(posedge clk) begin
     if (head_load) begin
