@@ -619,8 +619,11 @@ running column, the next column and the one after it in banks. The running
 or next context is loaded only from the bank of its column, and waits while
 the column has none. This holds for the first segment of a slice as well,
 whose context is fresh, because the bank takes the context at the end of the
-segment. At a segment end the running column's bank takes the updated
-context and is marked changed, unless the slice ends.
+segment. At a segment end the updated context waits one clock in a register
+and is then written to the running column's bank, which is marked changed
+unless the slice ends. The register keeps the step logic away from the bank
+inputs. In the clock between, a lookup of that column is answered from the
+register, and no job may take the bank.
 
 When one of the three columns has no bank, a job takes the bank of another
 column. It writes that bank back to the SRAM if it changed, then reads the
@@ -648,19 +651,19 @@ stays in its register and the next segment goes on from it.
 
 With four or more slices per row a slice switch runs as follows at full
 rate. The last step of column ``c`` fires in clock ``T``, and the bank of
-``c`` takes the updated context. In ``T + 1`` the running column is
-``c + 1``, and column ``c + 2`` already sits in a bank, so the next context
-and its lookahead load in ``T + 1``, as with contexts in flops. Column
-``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank of ``c``,
-which is the only bank that is not held, and the bank answers from
-``T + 23``. A full slice is at least 64 pixels wide, so its segment takes
+``c`` takes the updated context at the end of ``T + 1``. In ``T + 1`` the
+running column is ``c + 1``, and column ``c + 2`` already sits in a bank, so
+the next context and its lookahead load in ``T + 1``, as with contexts in
+flops. Column ``c + 3`` has no bank, so a job starts in ``T + 2`` on the bank
+of ``c``, which is the only bank that is not held, and the bank answers from
+``T + 24``. A full slice is at least 64 pixels wide, so its segment takes
 at least 32 clocks, the next switch comes no earlier than ``T + 32``, and
 column ``c + 3`` is needed from ``T + 33`` on.
 
 The last slice of a row can be one block wide, and its segment then takes
 four clocks. The job that starts in it runs on into the segment of column 0,
-so the next context is found 18 clocks into the segment of column 0 and
-8 clocks into the segment of column 1. The third job is on time again. The
+so the next context is found 19 clocks into the segment of column 0 and
+9 clocks into the segment of column 1. The third job is on time again. The
 lookahead still fills before each switch, and a frame of five slices per row
 with an 8-pixel last slice parses at 4.00 clocks per block
 (``make run-dec_parse_sliver_rate``).
@@ -716,11 +719,11 @@ k word written                     2 after step 3 of the block
 Fullness, threshold count, ring    2, 3 and 4 after step 3 of the block
 =================================  ========================================
 
-Levels are parsed in 16 bits but passed on ``sch_dblk_if`` in the 14 bits of
-``sch_val_t``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a
-level above 14 bits, and such a level reaches reconstruction reduced to its
-low 14 bits. The k context, the code lengths, the cost and the QP use the
-full value.
+Levels are parsed in 16 bits. A block on ``sch_dblk_if`` carries the low 14
+bits of each level in ``sch_val_t`` and the top two bits beside the code in
+``high``. Only corrupted 10-bit data with ``k`` of 12 or 13 parses a level
+above 14 bits. The k context, the code lengths, the cost and the QP use the
+full value as well.
 
 8.5 Reconstruction
 ------------------
@@ -769,9 +772,10 @@ decide the clamp of the prediction and that of the sample, and adds one such
 sum to ``a`` (``dpcm_sample`` of the reconstruction package). The predictor
 select, its offsets and both clamps are thereby settled beside the path of
 ``a``, and the second sample meets one adder and a comparison behind the
-first. The saturation is exact for every shift up to 10 (QP 19). The form is
-checked against ``dpcm_predict`` and ``recon_pow2`` on random chained sample
-pairs at the ends of the ranges (``make run-dec_recon_sample``). On every
+first. The saturation is exact for every level and every shift up to 10
+(QP 19). The form is checked against ``dpcm_predict`` and an integer
+``clamp(pred + q 2^s)`` on random chained sample pairs with levels of up to
+16 bits at the ends of the ranges (``make run-dec_recon_sample``). On every
 step of the unit tests the wavefront's checker compares both lines with
 ``dpcm_predict`` and a plain clamp, and it asserts the bound on the shift.
 
@@ -787,10 +791,16 @@ QP otherwise. In the build without block prediction a block-prediction block
 is given the component midpoints, and ``bp_unsupported`` pulses with its
 ``rec`` pulse.
 
-Levels arrive as 14-bit mapped values (``sch_val_t``). At 10 bits a corrupted
-group can parse with ``k = 13`` to a value of up to 16 bits, which that width
-does not carry. Such a block is rebuilt from the 14 bits it receives, in
-range but not as the slice format specification gives it.
+Levels arrive as 16-bit mapped values, the 14 bits of ``sch_val_t`` joined
+with the two of ``high``, and are unmapped on the take. The dequantization and
+the inverse transform of reconstruction are two bits wider than those of the
+encoder's transform package, so a transform block with a level above 14 bits
+is rebuilt as the slice format specification gives it. Block prediction limits
+each level to the range of ``sch_level_t`` before it rebuilds, which changes
+no sample, because a component spans fewer than 2,048 values and a step that
+large always clamps. ``make run-dec_recon_wide_levels`` rebuilds 328 blocks
+with such levels from corrupted 10-bit slices (144 transform, 109 DPCM and 75
+block-prediction blocks) and compares every pixel with the model.
 
 8.6 Line pair above
 -------------------

@@ -27,7 +27,8 @@ bind sch_dec_parse sch_dec_parse_chk u_sch_dec_parse_chk (
     .blk_tag        (blk.tag),
     .blk_qp         (blk.qp),
     .blk_cost       (blk.cost),
-    .blk_code       (blk.code)
+    .blk_code       (blk.code),
+    .blk_high       (blk.high)
 );
 
 bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
@@ -99,6 +100,9 @@ bind sch_dec_parse_demux sch_dec_parse_ctx_chk u_sch_dec_parse_ctx_chk (
     .ready       (u_store.ready),
     .home        (u_store.home),
     .start       (u_store.start),
+    .pend_bank   (u_store.pend_bank),
+    .pend        (u_store.pend),
+    .victim      (u_store.victim),
     .capture     (u_store.capture),
     .ram_en      (u_store.ram_en),
     .ram_we      (u_store.ram_we),
