@@ -60,22 +60,36 @@ RTL with it on every slice, block and pixel.
 ## Build and test
 
 ```
-make lint test elab mutants formal coverage
+make -k -j8 coverage mutants formal lint test elab
 ```
 
-`.ci/run` installs what the checks need and runs the same command. `make
-mutants` applies each one-line fault of `dv/mutants/table.tsv` (deliberate
-test bugs, applied to copies of the tree only) and runs the test named for
-it, or proves the mutant equivalent where the row says so. `make formal` runs
-the SymbiYosys proofs of `dv/formal/`, and `make coverage` measures line,
-branch and cover-point coverage in Verilator. `make synth` synthesizes the
-whole design at the slow corner, and `make -f dv/model/model.mk
-model-quality` measures image quality with the reference model. `make pnr`,
-which runs outside CI, lays the design out unit by unit because it is far
-past 40,000 cells. It takes `sch_fm_agent`, `sch_ev_mp`, `sch_ent_enc`,
-`sch_regs` and `sch_dec_out`, each through a top of its own in `syn/pnr/`
-that brings its interface ports out flat. The tools behind each step and
-their versions are listed in `tools/README.rst`.
+`.ci/run` installs what the checks need and runs the same command with one
+job slot per core. Every target of the call shares these slots. Each test is
+a make target of its own, the mutant runner takes a slot for every mutant it
+runs beyond the first, and the C++ of each Verilator build is compiled by a
+make call that shares the slots as well. Make starts jobs in the order of the
+goals, and `make test` starts the Verilator tests, the model tests and the
+top-level tests ahead of the unit tests, so that the longest jobs do not come
+last. `make test` and `make coverage` run one job per core when no `-j` is
+given. A single test runs with `make run-NAME`, and a list of tests with
+`dv/run_tests.py --jobs 2 NAME...`.
+
+Every Verilator test builds its testbench with line, branch and cover-point
+coverage on and its C++ unoptimized, and `make coverage` merges the data of
+these runs with the scenarios it runs on its own builds of the top-level
+testbench, so each unit testbench is built and run once for both targets. A
+Verilator test that fails, even one listed as a known issue, fails `make
+coverage` as well. `make mutants` applies each one-line fault of
+`dv/mutants/table.tsv` (deliberate test bugs, applied to copies of the tree
+only) and runs the test named for it, or proves the mutant equivalent where
+the row says so. `make formal` runs the SymbiYosys proofs of `dv/formal/`.
+`make synth` synthesizes the whole design at the slow corner, and `make -f
+dv/model/model.mk model-quality` measures image quality with the reference
+model. `make pnr`, which runs outside CI, lays the design out unit by unit
+because it is far past 40,000 cells. It takes `sch_fm_agent`, `sch_ev_mp`,
+`sch_ent_enc`, `sch_regs` and `sch_dec_out`, each through a top of its own in
+`syn/pnr/` that brings its interface ports out flat. The tools behind each
+step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -93,7 +107,9 @@ frame.
 | Encoder and decoder, 1920x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64`) |
 | Encoder and decoder, 72x1080, 64x4 slices, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_72`) |
 | Encoder and decoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912`) |
-| Encoder and decoder, same slices, flat 10-bit frame | 4 pixels per clock | encoder 3.439 (missed), decoder 4.000 | `test` (`tb_throughput_1912_flat`) |
+| Encoder and decoder, same slices, flat 10-bit frame | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_flat`) |
+| Encoder and decoder, same slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_cap`) |
+| Encoder and decoder, 1920x1080, 64x4 slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64_cap`) |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (1,030,499 cells, 122,242 registers, 18.95 mm² with 28 SRAM macros) | `synth` |
 | Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
@@ -110,26 +126,19 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-The tests that fail for a known reason are listed in `dv/known_issues.txt`.
+No test fails as a known issue, and `dv/known_issues.txt` lists none.
 
-* The mux unit test `mux_chroma_short` fails. With headers of every length
-  and Co at its largest chunk in most steps, a header word can wait more
-  than the mux's eight-line window behind Co, and forced bursts then hold
-  the coder for 14 clocks. No top-level throughput test shows a loss, but
-  four pixels per clock is not assured on every content.
-* At the cost cap of 10 bpp a block's data alone fills the 128-bit write
-  channel, so a long run of such blocks beside zero fills could exceed it.
-  This was found by reasoning, and no test shows it.
-* Two mutants survive with neither a test nor a proof, and their units stay
-  out of the mutant run. M044 sets a lookahead start of the parser's rate
+* One mutant survives with neither a test nor a proof, so its unit stays out
+  of the mutant run. M044 sets a lookahead start of the parser's rate
   control at reset, and every value it starts is overwritten at frame start
-  before use. M051 changes the bank a mux context job takes only when an
-  empty bank sits beside a loaded one, or when both a clean and a changed
-  bank are free, which happens only at frame start or after a reset, when
-  every job is quick.
-* On corrupted 10-bit data a parsed level can exceed the 14 bits that a
-  level carries between the units, so such blocks are rebuilt in range but
-  not as the slice format specification gives them.
+  before use. M051 (the mux context bank choice) and M060 (the agent's frame
+  end) are killed only by unit tests whose stimulus the parent unit never
+  sends (segments shorter than a block, a frame mark right after a burst),
+  so they are equivalent within the design as far as the other tests reach.
+* The mux window holds ten lines, and with two-bit headers a header word can
+  fall further behind. It then goes out as a short burst, which costs the
+  burst engine two or three clocks and one more AXI write
+  (`mux_chroma_min_header` passes with 32 such bursts).
 * Full-scale noise is coded midpoint in every block with the reset register
   tables, but not with every table a user may program (slice format
   specification, section 6.2).
