@@ -583,7 +583,7 @@ listed in the following table, and every run must pass its own checks.
 ==============================  ======================================
 Build of the design             Scenarios (seeds)
 ==============================  ======================================
-default                         rate8 (171, 104), random (121, 122,
+default                         rate8 (104), random (121, 122,
                                 123), slices, min_slice, wide_slice,
                                 gaps, axi_errors, framing, reset,
                                 format_change, partial, dec_wait,
@@ -594,8 +594,10 @@ nobp                            bp_unsupported
 ==============================  ======================================
 
 Scenarios without a seed in the table run with the seed of their simulator
-test. The unit testbenches run once each, with the parameters and seeds of
-their Verilator tests.
+test. The run of ``rate8`` with seed 171 is that of ``tb_rate8_verilator``,
+and the unit testbenches contribute the runs of their Verilator tests. Every
+Verilator test builds with coverage on, so each of these testbenches is
+built and run once for both ``make test`` and ``make coverage``.
 
 4 Limits
 ========
@@ -857,6 +859,12 @@ oldest open command
 a write command's bursts start at its beat     agent         8 slices of       smtbmc      12 clocks   ``formal-sch_fm_agent``
 in its slice, follow each other, carry its                   under 64 beats    bitwuzla                ``.addresses``
 beats and stay within the slice region
+the write slot limit less the slots charged    agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+equals the slots that no burst and no waiting                                  yices                   ``.outstanding``
+command holds
+a zero fill sent with two write slots free     agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
+never waits for a slot, assuming the source                                    yices                   ``.zero_credit``
+sends fills only then
 each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
 it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
 entry's kind, slice and row that cover its
@@ -894,6 +902,9 @@ agent rows                          ``sch_fm_agent_chk``: ``a_rows_disjoint``, a
                                     ``a_write_row_not_read``, ``a_one_row_one_side``
 agent outstanding bursts            ``sch_fm_agent_chk``: ``a_writes_open``,
                                     ``a_reads_open``
+agent write slot credits            ``sch_fm_agent_chk``: ``a_slot_limit_sound``,
+                                    ``a_slot_limit_step``, and ``sch_mux_comb_chk``:
+                                    ``a_zero_room``, ``a_slots_charged``
 agent pages                         ``sch_fm_agent_chk``: ``a_aw_form``, ``a_ar_form``,
                                     ``a_aw_page``, ``a_ar_page``
 agent write data                    ``sch_fm_agent_chk``: ``a_w_after_aw``,
