@@ -25,10 +25,6 @@ module sch_ev_mp
   localparam int GroupPixels = BlockPixels / Groups;
   localparam int RateW = 2;
 
-  localparam int WeightY = 12;
-  localparam int WeightCo = 2;
-  localparam int WeightCg = 3;
-
   localparam int MidHeaderBits = 3;
   localparam int FlatHeaderBits = 4;
   localparam int TwoHeaderBits = FlatHeaderBits + BlockPixels;
@@ -57,8 +53,8 @@ module sch_ev_mp
     error_y  = 64'd1 << (largest_drop(0) - 1);
     error_co = 64'd1 << (largest_drop(1) - 1);
     error_cg = 64'd1 << (largest_drop(2) - 1);
-    return WeightY * error_y * error_y + WeightCo * error_co * error_co +
-        WeightCg * error_cg * error_cg;
+    return DistWeightY * error_y * error_y + DistWeightCo * error_co * error_co +
+        DistWeightCg * error_cg * error_cg;
   endfunction
 
   localparam int PixelDistW = $clog2(largest_pixel_dist() + 1);
@@ -98,8 +94,8 @@ module sch_ev_mp
   endfunction
 
   function automatic pixel_dist_t pixel_dist(error_t error_y, error_t error_co, error_t error_cg);
-    return pixel_dist_t'(WeightY * error_y * error_y + WeightCo * error_co * error_co +
-                         WeightCg * error_cg * error_cg);
+    return pixel_dist_t'(DistWeightY * error_y * error_y + DistWeightCo * error_co * error_co +
+                         DistWeightCg * error_cg * error_cg);
   endfunction
 
   // ===========================================================================
@@ -132,48 +128,44 @@ module sch_ev_mp
   logic                  out_load;
   logic                  in_load;
   logic                  in_fill;
-  logic                  take;
+
+  typedef struct packed {
+    sch_blk_t         pix;
+    sch_tag_t         tag;
+    logic [QpW-1:0]   qp;
+    logic             offered;
+    logic [RateW-1:0] rate;
+  } entry_t;
+
+  entry_t entry_in;
+  entry_t entry_out;
+  logic   entry_valid;
+
+  assign depth10  = SCH_HAS_10BIT && cfg.fmt.depth10;
+  assign rate_now = RateW'(rate_index(depth10, cfg.fmt.bpp));
+  assign entry_in = '{pix: blk.pix, tag: blk.tag, qp: blk.qp, offered: blk.two, rate: rate_now};
 
   // The skid register takes the next block whenever it is empty, so that a
   // block in progress or a waiting candidate does not hold the neighbourhood
   // store's fork.
-  logic                  skid_valid;
-  sch_blk_t              skid_pix;
-  sch_tag_t              skid_tag;
-  logic     [   QpW-1:0] skid_qp;
-  logic                  skid_offered;
-  logic     [ RateW-1:0] skid_rate;
-
-  assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
-  assign rate_now = RateW'(rate_index(depth10, cfg.fmt.bpp));
+  sch_skid #(
+      .WIDTH($bits(entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (blk.valid),
+      .in_ready (blk.ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(in_load),
+      .out_data (entry_out)
+  );
 
   assign last_phase = phase == PhaseW'(Groups - 1);
   assign out_free = (!mid.valid || mid.ready) && (!two.valid || two.ready);
   assign out_load = in_valid && last_phase && out_free;
   assign in_load = !in_valid || out_load;
-  assign blk.ready = rst_n && !skid_valid;
-  assign take = blk.valid && blk.ready;
-  assign in_fill = in_load && (skid_valid || take);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (take && !in_load) begin
-      skid_valid <= 1'b1;
-    end else if (in_load) begin
-      skid_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take && !in_load) begin
-      skid_pix     <= blk.pix;
-      skid_tag     <= blk.tag;
-      skid_qp      <= blk.qp;
-      skid_offered <= blk.two;
-      skid_rate    <= rate_now;
-    end
-  end
+  assign in_fill = in_load && entry_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -189,19 +181,11 @@ module sch_ev_mp
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      if (skid_valid) begin
-        in_pix     <= skid_pix;
-        in_tag     <= skid_tag;
-        in_qp      <= skid_qp;
-        in_offered <= skid_offered;
-        in_rate    <= skid_rate;
-      end else begin
-        in_pix     <= blk.pix;
-        in_tag     <= blk.tag;
-        in_qp      <= blk.qp;
-        in_offered <= blk.two;
-        in_rate    <= rate_now;
-      end
+      in_pix     <= entry_out.pix;
+      in_tag     <= entry_out.tag;
+      in_qp      <= entry_out.qp;
+      in_offered <= entry_out.offered;
+      in_rate    <= entry_out.rate;
     end
   end
 

@@ -76,11 +76,19 @@ module sch_ev_xform
   // the fourth. The skid register takes the next block whenever it is empty,
   // so that a waiting candidate or a block in progress does not hold the
   // neighbourhood store's fork.
+  typedef struct packed {
+    logic                  depth10;
+    logic                  above_valid;
+    logic [QpW-1:0]        qp;
+    sch_blk_t              pix;
+    sch_ycc_t [BlockW-1:0] upper;
+    info_t                 info;
+  } entry_t;
+
   logic                  in_valid;
   logic     [PhaseW-1:0] in_phase;
   logic                  in_load;
   logic                  in_fill;
-  logic                  take;
   logic     [ SlotW-1:0] in_slot;
   logic     [ SlotW-1:0] next_slot;
   logic                  in_depth10;
@@ -88,41 +96,36 @@ module sch_ev_xform
   logic     [   QpW-1:0] in_qp;
   sch_blk_t              in_pix;
   sch_ycc_t [BlockW-1:0] in_upper;
-  info_t                 info             [Slots];
+  info_t                 info           [Slots];
 
-  logic                  skid_valid;
-  logic                  skid_depth10;
-  logic                  skid_above_valid;
-  logic     [   QpW-1:0] skid_qp;
-  sch_blk_t              skid_pix;
-  sch_ycc_t [BlockW-1:0] skid_upper;
-  info_t                 skid_info;
+  entry_t                entry_in;
+  entry_t                entry_out;
+  logic                  entry_valid;
 
-  assign in_load   = flow && (!in_valid || in_phase == PhaseW'(Comps));
-  assign nbr.ready = rst_n && !skid_valid;
-  assign take      = nbr.valid && nbr.ready;
-  assign in_fill   = in_load && (skid_valid || take);
+  assign entry_in = '{
+          depth10: depth10,
+          above_valid: nbr.above_valid,
+          qp: nbr.qp,
+          pix: nbr.pix,
+          upper: nbr.above[UpperLine][NbrWinLeft+:BlockW],
+          info: '{tag: nbr.tag, qp: nbr.qp, k: nbr.k}
+      };
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (take && !in_load) begin
-      skid_valid <= 1'b1;
-    end else if (in_load) begin
-      skid_valid <= 1'b0;
-    end
-  end
+  sch_skid #(
+      .WIDTH($bits(entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr.valid),
+      .in_ready (nbr.ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(in_load),
+      .out_data (entry_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (take && !in_load) begin
-      skid_depth10     <= depth10;
-      skid_above_valid <= nbr.above_valid;
-      skid_qp          <= nbr.qp;
-      skid_pix         <= nbr.pix;
-      skid_upper       <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
-      skid_info        <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
-    end
-  end
+  assign in_load = flow && (!in_valid || in_phase == PhaseW'(Comps));
+  assign in_fill = in_load && entry_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,22 +145,13 @@ module sch_ev_xform
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      in_slot <= next_slot;
-      if (skid_valid) begin
-        in_depth10      <= skid_depth10;
-        in_above_valid  <= skid_above_valid;
-        in_qp           <= skid_qp;
-        in_pix          <= skid_pix;
-        in_upper        <= skid_upper;
-        info[next_slot] <= skid_info;
-      end else begin
-        in_depth10      <= depth10;
-        in_above_valid  <= nbr.above_valid;
-        in_qp           <= nbr.qp;
-        in_pix          <= nbr.pix;
-        in_upper        <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
-        info[next_slot] <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
-      end
+      in_slot         <= next_slot;
+      in_depth10      <= entry_out.depth10;
+      in_above_valid  <= entry_out.above_valid;
+      in_qp           <= entry_out.qp;
+      in_pix          <= entry_out.pix;
+      in_upper        <= entry_out.upper;
+      info[next_slot] <= entry_out.info;
     end
   end
 
@@ -567,9 +561,9 @@ module sch_ev_xform
     comp_dist = CompDistW'(s9_quarter[0]) + CompDistW'(s9_quarter[1]) +
         CompDistW'(s9_quarter[2]) + CompDistW'(s9_quarter[3]);
     case (s9_ctl.comp)
-      CompW'(0): weighted = (WeightedW'(comp_dist) << 3) + (WeightedW'(comp_dist) << 2);
-      CompW'(1): weighted = WeightedW'(comp_dist) << 1;
-      default:   weighted = (WeightedW'(comp_dist) << 1) + WeightedW'(comp_dist);
+      CompW'(0): weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightY);
+      CompW'(1): weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightCo);
+      default:   weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightCg);
     endcase
     last_comp = s9_ctl.comp == CompW'(Comps - 1);
   end

@@ -60,6 +60,11 @@ package sch_pkg;
   localparam int CostW = 11;
   localparam int DistW = 32;
 
+  // distortion weights of Y, Co and Cg
+  localparam int DistWeightY = 12;
+  localparam int DistWeightCo = 2;
+  localparam int DistWeightCg = 3;
+
   typedef enum logic [2:0] {
     ModeXform = 3'd0,
     ModeDpcm  = 3'd1,

@@ -8,8 +8,6 @@ bind sch_ev_mp sch_ev_mp_chk u_sch_ev_mp_chk (
     .blk_valid     (blk.valid),
     .blk_ready     (blk.ready),
     .blk_tag       (blk.tag),
-    .skid_valid    (skid_valid),
-    .skid_tag      (skid_tag),
     .in_fill       (in_fill),
     .out_load      (out_load),
     .out_rate      (out_rate),

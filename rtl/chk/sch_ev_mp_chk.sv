@@ -10,8 +10,6 @@ module sch_ev_mp_chk
     input logic                  blk_valid,
     input logic                  blk_ready,
     input sch_tag_t              blk_tag,
-    input logic                  skid_valid,
-    input sch_tag_t              skid_tag,
     input logic                  in_fill,
     input logic                  out_load,
     input logic      [      1:0] out_rate,
@@ -111,24 +109,9 @@ module sch_ev_mp_chk
       .data ({two_tag, two_qp, two_offered, two_distortion, two_cost_bits, two_code, two_recon})
   );
 
-  a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !blk_ready)
-  else $error("%m: block ready high in reset");
-
   // ===========================================================================
-  // Skid register
+  // Input rate and order
   // ===========================================================================
-
-  a_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !blk_ready)
-  else $error("%m: block taken while the skid register is full");
-
-  a_skid_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
-      skid_valid && $stable(
-      skid_tag
-  ))
-  else $error("%m: skid register lost or changed its block");
 
   a_input_rate :
   assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])

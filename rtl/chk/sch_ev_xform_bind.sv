@@ -9,8 +9,6 @@ bind sch_ev_xform sch_ev_xform_chk u_sch_ev_xform_chk (
     .nbr_valid      (nbr.valid),
     .nbr_ready      (nbr.ready),
     .nbr_tag        (nbr.tag),
-    .skid_valid     (skid_valid),
-    .skid_tag       (skid_info.tag),
     .in_fill        (in_fill),
     .cand_valid     (cand.valid),
     .cand_ready     (cand.ready),

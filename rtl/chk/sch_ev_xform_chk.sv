@@ -11,8 +11,6 @@ module sch_ev_xform_chk
     input logic                  nbr_valid,
     input logic                  nbr_ready,
     input sch_tag_t              nbr_tag,
-    input logic                  skid_valid,
-    input sch_tag_t              skid_tag,
     input logic                  in_fill,
     input logic                  cand_valid,
     input logic                  cand_ready,
@@ -91,24 +89,9 @@ module sch_ev_xform_chk
       .data ({cand_tag, cand_qp, cand_offered, cand_distortion, cand_cost, cand_code, cand_recon})
   );
 
-  a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !nbr_ready)
-  else $error("%m: block ready high in reset");
-
   a_ready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nbr_ready))
   else $error("%m: block ready unknown");
-
-  a_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !nbr_ready)
-  else $error("%m: block taken while the skid register is full");
-
-  a_skid_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
-      skid_valid && $stable(
-      skid_tag
-  ))
-  else $error("%m: skid register lost or changed its block");
 
   a_input_rate :
   assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])

@@ -2,8 +2,11 @@ rtl/sch_pkg.sv
 rtl/sch_cfg_if.sv
 rtl/sch_blk_if.sv
 rtl/sch_cand_if.sv
+rtl/sch_skid.sv
 rtl/sch_ev_mp.sv
 rtl/chk/sch_hs_chk.sv
+rtl/chk/sch_skid_chk.sv
 rtl/chk/sch_ev_mp_chk.sv
 rtl/chk/sch_ev_mp_bind.sv
+rtl/chk/sch_skid_bind.sv
 dv/unit/ev_mp/sch_ev_mp_tb.sv
