@@ -32,10 +32,6 @@ module sch_ev_bp
   localparam int PhaseCols = OffsetsPerPhase + BlockW - 1;
   localparam int HeaderBits = 7;
 
-  localparam int WeightY = 12;
-  localparam int WeightCo = 2;
-  localparam int WeightCg = 3;
-
   // sums of absolute differences, 8 columns of one line and then the block
   localparam int DiffW = CW;
   localparam int LineSadW = DiffW + 3;
@@ -88,7 +84,8 @@ module sch_ev_bp
     square_y  = (2 * ErrW)'(error_y) * (2 * ErrW)'(error_y);
     square_co = (2 * ErrW)'(error_co) * (2 * ErrW)'(error_co);
     square_cg = (2 * ErrW)'(error_cg) * (2 * ErrW)'(error_cg);
-    return PixelDistW'(WeightY * square_y + WeightCo * square_co + WeightCg * square_cg);
+    return PixelDistW'(DistWeightY * square_y + DistWeightCo * square_co +
+                      DistWeightCg * square_cg);
   endfunction
 
   // ===========================================================================
@@ -99,59 +96,57 @@ module sch_ev_bp
   // holds the whole pipeline in place. The skid register takes a block
   // whenever it is empty, so that a stall or a search in progress does not
   // hold the neighbourhood store's fork.
-  logic              advance;
-  logic              in_valid;
-  logic [PhaseW-1:0] phase;
-  logic              last_phase;
-  logic              in_slot;
-  logic              in_load;
-  logic              skid_valid;
-  logic              take;
-  logic              in_fill;
+  typedef struct packed {
+    sch_blk_t       pix;
+    window_t        above;
+    logic           above_valid;
+    sch_tag_t       tag;
+    logic [QpW-1:0] qp;
+    sch_kctx_t      k;
+    logic           depth10;
+  } entry_t;
+
+  logic                advance;
+  logic                in_valid;
+  logic   [PhaseW-1:0] phase;
+  logic                last_phase;
+  logic                in_slot;
+  logic                in_load;
+  logic                in_fill;
+  entry_t              entry_in;
+  entry_t              entry_out;
+  logic                entry_valid;
 
   assign advance    = !cand.valid || cand.ready;
   assign last_phase = phase == PhaseW'(Phases - 1);
   assign in_slot    = !in_valid || last_phase;
   assign in_load    = advance && in_slot;
-  assign nbr.ready  = rst_n && !skid_valid;
-  assign take       = nbr.valid && nbr.ready;
-  assign in_fill    = in_load && (skid_valid || take);
+  assign in_fill    = in_load && entry_valid;
 
-  // ===========================================================================
-  // Skid register
-  // ===========================================================================
-
-  sch_blk_t            skid_pix;
-  window_t             skid_above;
-  logic                skid_above_valid;
-  sch_tag_t            skid_tag;
-  logic      [QpW-1:0] skid_qp;
-  sch_kctx_t           skid_k;
-  logic                skid_depth10;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (take && !in_load) begin
-      skid_valid <= 1'b1;
-    end else if (in_load) begin
-      skid_valid <= 1'b0;
+  always_comb begin
+    entry_in.pix         = nbr.pix;
+    entry_in.above_valid = nbr.above_valid;
+    entry_in.tag         = nbr.tag;
+    entry_in.qp          = nbr.qp;
+    entry_in.k           = nbr.k;
+    entry_in.depth10     = SCH_HAS_10BIT && cfg.fmt.depth10;
+    for (int line = 0; line < Lines; line++) begin
+      entry_in.above[line] = nbr.above[line][WindowCols-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take && !in_load) begin
-      skid_pix         <= nbr.pix;
-      skid_above_valid <= nbr.above_valid;
-      skid_tag         <= nbr.tag;
-      skid_qp          <= nbr.qp;
-      skid_k           <= nbr.k;
-      skid_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
-      for (int line = 0; line < Lines; line++) begin
-        skid_above[line] <= nbr.above[line][WindowCols-1:0];
-      end
-    end
-  end
+  sch_skid #(
+      .WIDTH($bits(entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr.valid),
+      .in_ready (nbr.ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(in_load),
+      .out_data (entry_out)
+  );
 
   // ===========================================================================
   // Input register
@@ -175,7 +170,7 @@ module sch_ev_bp
       phase    <= '0;
     end else if (advance) begin
       if (in_slot) begin
-        in_valid <= skid_valid || take;
+        in_valid <= entry_valid;
         phase    <= '0;
       end else begin
         phase <= phase + 1'b1;
@@ -185,28 +180,19 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      if (skid_valid) begin
-        in_pix         <= skid_pix;
-        in_above_valid <= skid_above_valid;
-        in_tag         <= skid_tag;
-        in_qp          <= skid_qp;
-        in_k           <= skid_k;
-        in_depth10     <= skid_depth10;
-      end else begin
-        in_pix         <= nbr.pix;
-        in_above_valid <= nbr.above_valid;
-        in_tag         <= nbr.tag;
-        in_qp          <= nbr.qp;
-        in_k           <= nbr.k;
-        in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
-      end
+      in_pix         <= entry_out.pix;
+      in_above_valid <= entry_out.above_valid;
+      in_tag         <= entry_out.tag;
+      in_qp          <= entry_out.qp;
+      in_k           <= entry_out.k;
+      in_depth10     <= entry_out.depth10;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
       for (int line = 0; line < Lines; line++) begin
-        in_above[line] <= skid_valid ? skid_above[line] : nbr.above[line][WindowCols-1:0];
+        in_above[line] <= entry_out.above[line];
       end
     end else if (advance && in_valid && !last_phase) begin
       for (int line = 0; line < Lines; line++) begin
@@ -413,11 +399,15 @@ module sch_ev_bp
   end
 
   // ===========================================================================
-  // Reference and quantizer stage
+  // Reference stage
   // ===========================================================================
 
+  // The reference is registered before the quantizer, because the window
+  // mux behind the search result leaves no time for the subtraction and the
+  // shift in the same clock.
   logic     [OffsetW-1:0] best_index;
   sch_blk_t               ref_next;
+  shifts_t                shift_now;
 
   assign best_index = index_of(best_key[OffsetW-1:0]);
 
@@ -434,13 +424,48 @@ module sch_ev_bp
     end
   end
 
-  shifts_t shift_now;
-
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       shift_now[comp] = shift_of(comp, hold_qp);
     end
   end
+
+  logic                    sel_valid;
+  sch_blk_t                sel_pix;
+  sch_blk_t                sel_ref;
+  logic                    sel_offered;
+  logic      [OffsetW-1:0] sel_index;
+  sch_tag_t                sel_tag;
+  logic      [    QpW-1:0] sel_qp;
+  shifts_t                 sel_shift;
+  sch_kctx_t               sel_k;
+  logic                    sel_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_valid <= 1'b0;
+    end else if (advance) begin
+      sel_valid <= best_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && best_done) begin
+      sel_pix     <= hold_pix;
+      sel_ref     <= ref_next;
+      sel_offered <= hold_above_valid;
+      sel_index   <= best_index;
+      sel_tag     <= hold_tag;
+      sel_qp      <= hold_qp;
+      sel_shift   <= shift_now;
+      sel_k       <= hold_k;
+      sel_depth10 <= hold_depth10;
+    end
+  end
+
+  // ===========================================================================
+  // Quantizer stage
+  // ===========================================================================
 
   levels_t level_next;
 
@@ -448,7 +473,7 @@ module sch_ev_bp
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
         level_next[comp][i] =
-            quant_pow2(get_comp(hold_pix[i], comp) - get_comp(ref_next[i], comp), shift_now[comp]);
+            quant_pow2(get_comp(sel_pix[i], comp) - get_comp(sel_ref[i], comp), sel_shift[comp]);
       end
     end
   end
@@ -469,22 +494,22 @@ module sch_ev_bp
     if (!rst_n) begin
       q1_valid <= 1'b0;
     end else if (advance) begin
-      q1_valid <= best_done;
+      q1_valid <= sel_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && best_done) begin
-      q1_pix     <= hold_pix;
-      q1_ref     <= ref_next;
+    if (advance && sel_valid) begin
+      q1_pix     <= sel_pix;
+      q1_ref     <= sel_ref;
       q1_level   <= level_next;
-      q1_offered <= hold_above_valid;
-      q1_index   <= best_index;
-      q1_tag     <= hold_tag;
-      q1_qp      <= hold_qp;
-      q1_shift   <= shift_now;
-      q1_k       <= hold_k;
-      q1_depth10 <= hold_depth10;
+      q1_offered <= sel_offered;
+      q1_index   <= sel_index;
+      q1_tag     <= sel_tag;
+      q1_qp      <= sel_qp;
+      q1_shift   <= sel_shift;
+      q1_k       <= sel_k;
+      q1_depth10 <= sel_depth10;
     end
   end
 

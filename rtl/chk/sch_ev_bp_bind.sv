@@ -14,8 +14,6 @@ bind sch_ev_bp sch_ev_bp_chk #(
     .nbr_qp         (nbr.qp),
     .nbr_above_valid(nbr.above_valid),
     .nbr_k          (nbr.k),
-    .skid_valid     (skid_valid),
-    .skid_tag       (skid_tag),
     .in_fill        (in_fill),
     .best_done      (best_done),
     .best_key       (best_key),

@@ -17,8 +17,6 @@ module sch_ev_bp_chk
     input logic      [  QpW-1:0]                        nbr_qp,
     input logic                                         nbr_above_valid,
     input sch_kctx_t                                    nbr_k,
-    input logic                                         skid_valid,
-    input sch_tag_t                                     skid_tag,
     input logic                                         in_fill,
     input logic                                         best_done,
     input logic      [KEY_W-1:0]                        best_key,
@@ -115,21 +113,6 @@ module sch_ev_bp_chk
         cand_tag, cand_qp, cand_offered, cand_distortion, cand_cost_bits, cand_code, cand_recon
       })
   );
-
-  a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !nbr_ready)
-  else $error("%m: block ready high in reset");
-
-  a_skid_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> !nbr_ready)
-  else $error("%m: block taken while the skid register is full");
-
-  a_skid_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid && !in_fill |=>
-      skid_valid && $stable(
-      skid_tag
-  ))
-  else $error("%m: skid register lost or changed its block");
 
   a_input_rate :
   assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
