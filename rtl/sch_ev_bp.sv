@@ -467,19 +467,29 @@ module sch_ev_bp
   // Quantizer stage
   // ===========================================================================
 
+  // The reconstruction error is taken from the quantizer remainder here, as
+  // source minus clamp(source - remainder), so that the squares of the
+  // distortion stage do not wait behind a subtraction.
   levels_t level_next;
+  errors_t error_next;
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        level_next[comp][i] =
-            quant_pow2(get_comp(sel_pix[i], comp) - get_comp(sel_ref[i], comp), sel_shift[comp]);
+        sch_smp_t source;
+        sch_smp_t residual;
+        sch_smp_t remainder;
+        source = get_comp(sel_pix[i], comp);
+        residual = source - get_comp(sel_ref[i], comp);
+        remainder = pow2_remainder(residual, sel_shift[comp]);
+        level_next[comp][i] = quant_pow2(residual, sel_shift[comp]);
+        error_next[comp][i] = ErrW'(source - clamp_comp(source - remainder, comp, sel_depth10));
       end
     end
   end
 
   logic                    q1_valid;
-  sch_blk_t                q1_pix;
+  errors_t                 q1_error;
   sch_blk_t                q1_ref;
   levels_t                 q1_level;
   logic                    q1_offered;
@@ -500,7 +510,7 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (advance && sel_valid) begin
-      q1_pix     <= sel_pix;
+      q1_error   <= error_next;
       q1_ref     <= sel_ref;
       q1_level   <= level_next;
       q1_offered <= sel_offered;
@@ -545,7 +555,7 @@ module sch_ev_bp
 
   logic                    q2_valid;
   sch_blk_t                q2_recon;
-  sch_blk_t                q2_pix;
+  errors_t                 q2_error;
   mapped_t                 q2_mapped;
   lengths_t                q2_length;
   logic                    q2_offered;
@@ -565,7 +575,7 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (advance && q1_valid) begin
       q2_recon   <= recon_next;
-      q2_pix     <= q1_pix;
+      q2_error   <= q1_error;
       q2_mapped  <= mapped_next;
       q2_length  <= length_next;
       q2_offered <= q1_offered;
@@ -582,18 +592,12 @@ module sch_ev_bp
 
   // The pixel distortions are summed in the output stage, because the
   // squares leave no time for the sum here.
-  errors_t                  error_now;
-  logic    [PixelDistW-1:0] pixel_dist_next[BlockPixels];
-  logic    [     CostW-1:0] cost_next;
+  logic [PixelDistW-1:0] pixel_dist_next[BlockPixels];
+  logic [     CostW-1:0] cost_next;
 
   always_comb begin
-    for (int comp = 0; comp < Comps; comp++) begin
-      for (int i = 0; i < BlockPixels; i++) begin
-        error_now[comp][i] = ErrW'(get_comp(q2_pix[i], comp) - get_comp(q2_recon[i], comp));
-      end
-    end
     for (int i = 0; i < BlockPixels; i++) begin
-      pixel_dist_next[i] = pixel_dist(error_now[0][i], error_now[1][i], error_now[2][i]);
+      pixel_dist_next[i] = pixel_dist(q2_error[0][i], q2_error[1][i], q2_error[2][i]);
     end
     cost_next = CostW'(HeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin

@@ -19,7 +19,7 @@ bind sch_ev_bp sch_ev_bp_chk #(
     .best_key       (best_key),
     .err_valid      (q2_valid),
     .err_qp         (q2_qp),
-    .err_value      (error_now),
+    .err_value      (q2_error),
     .cand_valid     (cand.valid),
     .cand_ready     (cand.ready),
     .cand_tag       (cand.tag),
