@@ -311,20 +311,20 @@ module sch_ev_xform
   end
 
   // ===========================================================================
-  // Stage 5: dequantizer product and code lengths
+  // Stage 5: dequantizer product, Haar step and code lengths
   // ===========================================================================
 
-  logic                                      s5_valid;
-  ctl_t                                      s5_ctl;
-  comp_smp_t                                 s5_src;
-  sch_smp_t  [     Halves-1:0]               s5_pred;
-  xf_dq_t    [BlockPixels-1:0]               s5_dequant;
-  comp_val_t                                 s5_mapped;
-  logic      [     Groups-1:0][      KW-1:0] s5_k;
-  logic      [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
+  logic                                       s5_valid;
+  ctl_t                                       s5_ctl;
+  comp_smp_t                                  s5_src;
+  sch_smp_t   [     Halves-1:0]               s5_pred;
+  xf_ihaar4_t [     Halves-1:0][   Lines-1:0] s5_lifted;
+  comp_val_t                                  s5_mapped;
+  logic       [     Groups-1:0][      KW-1:0] s5_k;
+  logic       [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
 
-  logic      [     Groups-1:0][      KW-1:0] k_now;
-  comp_val_t                                 mapped_now;
+  logic       [     Groups-1:0][      KW-1:0] k_now;
+  comp_val_t                                  mapped_now;
 
   always_comb begin
     k_now = info[s4_ctl.slot].k[0];
@@ -335,6 +335,29 @@ module sch_ev_xform
     end
     for (int i = 0; i < BlockPixels; i++) begin
       mapped_now[i] = map_signed(s4_level[i]);
+    end
+  end
+
+  // The Haar step is taken on the levels, ahead of the product, because the
+  // sum and the difference of a group share their factor and shift. The
+  // result is exact, and the wide adders leave the inverse core stage.
+  xf_ihaar4_t [Halves-1:0][Lines-1:0] lifted_now;
+
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int freq = 0; freq < Groups; freq++) begin
+          logic signed [LevelW:0] pair;
+          sch_level_t             level_sum;
+          sch_level_t             level_diff;
+          level_sum = s4_level[xf_index(freq, 0, h)];
+          level_diff = s4_level[xf_index(freq, 1, h)];
+          pair = (line == 1) ? (LevelW + 1)'(level_sum) - (LevelW + 1)'(level_diff) :
+              (LevelW + 1)'(level_sum) + (LevelW + 1)'(level_diff);
+          lifted_now[h][line][freq] = (InvHaarW'(pair) * $signed({1'b0, xf_mf(freq)})) <<<
+              s4_ctl.shift;
+        end
+      end
     end
   end
 
@@ -353,15 +376,15 @@ module sch_ev_xform
       s5_pred   <= s4_pred;
       s5_mapped <= mapped_now;
       s5_k      <= k_now;
+      s5_lifted <= lifted_now;
       for (int i = 0; i < BlockPixels; i++) begin
-        s5_dequant[i]  <= xf_dequant_mul(s4_level[i], i / 4, s4_ctl.shift);
         s5_code_len[i] <= CodeLenW'(gr_length(mapped_now[i], k_now[i/4], s4_ctl.depth10));
       end
     end
   end
 
   // ===========================================================================
-  // Stage 6: inverse transform and group lengths
+  // Stage 6: inverse core transform and group lengths
   // ===========================================================================
 
   logic                                 s6_valid;
@@ -379,13 +402,8 @@ module sch_ev_xform
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       for (int line = 0; line < Lines; line++) begin
-        xf_ihaar4_t lifted;
         xf_icore4_t rows;
-        for (int freq = 0; freq < Groups; freq++) begin
-          lifted[freq] = xf_haar_inv(s5_dequant[xf_index(freq, 0, h)],
-                                     s5_dequant[xf_index(freq, 1, h)], line[0]);
-        end
-        rows = xf_core_inv(lifted);
+        rows = xf_core_inv(s5_lifted[h][line]);
         for (int j = 0; j < 4; j++) begin
           inverse_now[BlockW*line+4*h+j] = rows[j];
         end
