@@ -48,6 +48,7 @@ module sch_ev_bp
   typedef err_t [Comps-1:0][BlockPixels-1:0] errors_t;
   typedef logic [Comps-1:0][ShiftW-1:0] shifts_t;
   typedef sch_level_t [Comps-1:0][BlockPixels-1:0] levels_t;
+  typedef sch_smp_t [Comps-1:0][BlockPixels-1:0] residuals_t;
   typedef sch_val_t [Comps-1:0][BlockPixels-1:0] mapped_t;
   typedef logic [Comps-1:0][Groups-1:0][GroupLenW-1:0] lengths_t;
 
@@ -402,12 +403,13 @@ module sch_ev_bp
   // Reference stage
   // ===========================================================================
 
-  // The reference is registered before the quantizer, because the window
-  // mux behind the search result leaves no time for the subtraction and the
-  // shift in the same clock.
-  logic     [OffsetW-1:0] best_index;
-  sch_blk_t               ref_next;
-  shifts_t                shift_now;
+  // The reference and the residual are registered before the quantizer,
+  // because the window mux behind the search result leaves no time for the
+  // quantizer in the same clock.
+  logic       [OffsetW-1:0] best_index;
+  sch_blk_t                 ref_next;
+  residuals_t               residual_next;
+  shifts_t                  shift_now;
 
   assign best_index = index_of(best_key[OffsetW-1:0]);
 
@@ -420,6 +422,7 @@ module sch_ev_bp
         value = hold_above_valid ? get_comp(hold_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
             comp_mid(comp, hold_depth10);
         ref_next[i] = set_comp(ref_next[i], comp, value);
+        residual_next[comp][i] = get_comp(hold_pix[i], comp) - value;
       end
     end
   end
@@ -430,16 +433,17 @@ module sch_ev_bp
     end
   end
 
-  logic                    sel_valid;
-  sch_blk_t                sel_pix;
-  sch_blk_t                sel_ref;
-  logic                    sel_offered;
-  logic      [OffsetW-1:0] sel_index;
-  sch_tag_t                sel_tag;
-  logic      [    QpW-1:0] sel_qp;
-  shifts_t                 sel_shift;
-  sch_kctx_t               sel_k;
-  logic                    sel_depth10;
+  logic                     sel_valid;
+  sch_blk_t                 sel_pix;
+  sch_blk_t                 sel_ref;
+  residuals_t               sel_residual;
+  logic                     sel_offered;
+  logic       [OffsetW-1:0] sel_index;
+  sch_tag_t                 sel_tag;
+  logic       [    QpW-1:0] sel_qp;
+  shifts_t                  sel_shift;
+  sch_kctx_t                sel_k;
+  logic                     sel_depth10;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -451,15 +455,16 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (advance && best_done) begin
-      sel_pix     <= hold_pix;
-      sel_ref     <= ref_next;
-      sel_offered <= hold_above_valid;
-      sel_index   <= best_index;
-      sel_tag     <= hold_tag;
-      sel_qp      <= hold_qp;
-      sel_shift   <= shift_now;
-      sel_k       <= hold_k;
-      sel_depth10 <= hold_depth10;
+      sel_pix      <= hold_pix;
+      sel_ref      <= ref_next;
+      sel_residual <= residual_next;
+      sel_offered  <= hold_above_valid;
+      sel_index    <= best_index;
+      sel_tag      <= hold_tag;
+      sel_qp       <= hold_qp;
+      sel_shift    <= shift_now;
+      sel_k        <= hold_k;
+      sel_depth10  <= hold_depth10;
     end
   end
 
@@ -477,13 +482,23 @@ module sch_ev_bp
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
         sch_smp_t source;
-        sch_smp_t residual;
         sch_smp_t remainder;
+        sch_smp_t unclamped;
+        sch_smp_t low;
+        sch_smp_t high;
         source = get_comp(sel_pix[i], comp);
-        residual = source - get_comp(sel_ref[i], comp);
-        remainder = pow2_remainder(residual, sel_shift[comp]);
-        level_next[comp][i] = quant_pow2(residual, sel_shift[comp]);
-        error_next[comp][i] = ErrW'(source - clamp_comp(source - remainder, comp, sel_depth10));
+        remainder = pow2_remainder(sel_residual[comp][i], sel_shift[comp]);
+        unclamped = source - remainder;
+        low = comp_low(comp, sel_depth10);
+        high = comp_high(comp, sel_depth10);
+        level_next[comp][i] = quant_pow2(sel_residual[comp][i], sel_shift[comp]);
+        if (unclamped < low) begin
+          error_next[comp][i] = ErrW'(source - low);
+        end else if (unclamped > high) begin
+          error_next[comp][i] = ErrW'(source - high);
+        end else begin
+          error_next[comp][i] = ErrW'(remainder);
+        end
       end
     end
   end

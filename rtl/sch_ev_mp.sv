@@ -103,7 +103,10 @@ module sch_ev_mp
   // ===========================================================================
 
   // A block stays four clocks in the input register, while its distortion
-  // is summed one group of four pixels a clock.
+  // is summed one group of four pixels a clock. The pixels rotate by one
+  // group a clock, so that the group always sits in pixels 0 to 3 and no
+  // phase mux stands in front of the squares. In the last phase one more
+  // rotation, which is only wiring, gives the block in its own order.
   localparam int PhaseW = $clog2(Groups);
 
   typedef logic [GroupDistW-1:0] dist_t;
@@ -113,6 +116,7 @@ module sch_ev_mp
 
   logic                  in_valid;
   sch_blk_t              in_pix;
+  sch_blk_t              block_now;
   sch_tag_t              in_tag;
   logic     [   QpW-1:0] in_qp;
   logic                  in_offered;
@@ -181,7 +185,22 @@ module sch_ev_mp
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      in_pix     <= entry_out.pix;
+      in_pix <= entry_out.pix;
+    end else if (in_valid && !last_phase) begin
+      for (int i = 0; i < BlockPixels; i++) begin
+        in_pix[i] <= in_pix[(i+GroupPixels)%BlockPixels];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < BlockPixels; i++) begin
+      block_now[i] = in_pix[(i+GroupPixels)%BlockPixels];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fill) begin
       in_tag     <= entry_out.tag;
       in_qp      <= entry_out.qp;
       in_offered <= entry_out.offered;
@@ -196,7 +215,7 @@ module sch_ev_mp
     for (int k = 0; k < GroupPixels; k++) begin
       sch_ycc_t px;
       error_t   error[Comps];
-      px = in_pix[GroupPixels*phase+k];
+      px = in_pix[k];
       for (int comp = 0; comp < Comps; comp++) begin
         case (in_rate)
           RateW'(0): error[comp] = mid_error(px, comp, 0);
@@ -232,16 +251,16 @@ module sch_ev_mp
     logic                   found;
     same_first = '0;
     found      = 1'b0;
-    second_now = in_pix[0];
+    second_now = block_now[0];
     for (int i = 0; i < BlockPixels; i++) begin
-      same_first[i] = in_pix[i] == in_pix[0];
+      same_first[i] = block_now[i] == block_now[0];
       if (!same_first[i] && !found) begin
-        second_now = in_pix[i];
+        second_now = block_now[i];
         found      = 1'b1;
       end
     end
     for (int i = 0; i < BlockPixels; i++) begin
-      same_second[i] = in_pix[i] == second_now;
+      same_second[i] = block_now[i] == second_now;
     end
     map_now = same_second & ~same_first;
     two_now = found;
@@ -280,7 +299,7 @@ module sch_ev_mp
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      out_pix     <= in_pix;
+      out_pix     <= block_now;
       out_tag     <= in_tag;
       out_qp      <= in_qp;
       out_offered <= in_offered;
