@@ -82,9 +82,9 @@ Reconstruction  ``sch_dec_recon``,                  Samples of every mode, DPCM 
                 ``sch_dec_recon_pkg``
 Output          ``sch_dec_out``                     Block-to-raster ring, inverse colour
                                                     transform, AXI4-Stream output
-Shared          ``sch_pkg``, ``sch_fifo``,          Widths and arithmetic, flop FIFO, RAM
-                ``sch_ram_sp``, interfaces,         wrapper, top level with flat ports
-                ``sch_top``
+Shared          ``sch_pkg``, ``sch_fifo``,          Widths and arithmetic, flop FIFO, skid
+                ``sch_skid``, ``sch_ram_sp``,       register, RAM wrapper, top level with
+                interfaces, ``sch_top``             flat ports
 ==============  ==================================  ==========================================
 
 2 Internal Interfaces
@@ -153,15 +153,15 @@ blocks back in coding order, where ``C`` is the frame width in blocks, so
 only a frame under 80 pixels wide waits for them, whatever its slices.
 
 The midpoint, transform and block-prediction evaluators each take a block
-into a skid register whenever it is empty, so none of them holds the store's
-fork while its own candidate waits for the decision. A block moves from the
-skid into the input register four clocks after the block before, and the
-latencies below count from that move. The midpoint evaluator keeps a block
-four clocks in its input register and sums the distortion of one group of
-four pixels a clock. The transform evaluator works on one component a clock
-and gives its candidate 12 clocks after the move, and the block-prediction
-evaluator searches eight offsets a clock and gives its candidate 10 clocks
-after the move. The DPCM evaluator and the
+into a skid register (``sch_skid``) whenever it is empty, so none of them
+holds the store's fork while its own candidate waits for the decision. A
+block moves from the skid into the input register four clocks after the
+block before, and the latencies below count from that move. The midpoint
+evaluator keeps a block four clocks in its input register and sums the
+distortion of one group of four pixels a clock. The transform evaluator
+works on one component a clock and gives its candidate 12 clocks after the
+move, and the block-prediction evaluator searches eight offsets a clock and
+gives its candidate 11 clocks after the move. The DPCM evaluator and the
 decision launch a block every four clocks and take it through a fixed
 schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
@@ -954,7 +954,8 @@ synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
 across the borders. That run has 1,030,984 cells in all, 896 of them at the
 top, and misses 12.5 ns by 0.41 ns on a path inside the block-prediction
-evaluator (``best_key`` to ``q1_level``), which the flat run meets.
+evaluator (``best_key`` to ``q1_level``), which the flat run meets. That path
+was rebuilt after these runs (section 12.2).
 
 ==============  =========  ==========  ==========  ======
 Unit            Cells      Registers   Area (mm²)  Macros
@@ -977,7 +978,9 @@ Total           1,030,088  122,617     19.01       28
 ==============  =========  ==========  ==========  ======
 
 The block-prediction evaluator holds two copies of its 40-column search
-window and a skid register, and the decision two banks of every candidate.
+window, a skid register and a stage that registers the reference and the
+residual of the chosen offset (section 12.2), and the decision two banks of
+every candidate.
 The mux holds four balance FIFOs of sixteen entries (section 7.3). The parser
 keeps its demux contexts in one 512x64 SRAM (section 8.3) and its fetch
 context, which is read five columns a clock, in flops.
@@ -1024,3 +1027,53 @@ FIFO read past its last entry, a case with no matching arm), an x may also
 take any value. ``sch_ingest``, ``sch_enc_nbr``, ``sch_ev_xform``,
 ``sch_ev_bp``, ``sch_ev_dpcm``, ``sch_decide``, ``sch_mux``,
 ``sch_dec_parse`` and ``sch_dec_recon`` were not laid out.
+
+12.2 Evaluator Paths
+--------------------
+
+The block-prediction evaluator registers the reference and the residual of
+the chosen offset in a stage of their own, between the search and the
+quantizer. The offset decode and the 32-way window mux behind ``best_key``
+left no time for the quantizer in the same clock. The quantizer stage also
+takes the reconstruction error from the remainder of the residual, as the
+source minus the clamped difference of source and remainder, so that the
+distortion stage starts its squares from a register. The candidate leaves
+one clock later, and a block still enters every four clocks.
+
+The midpoint evaluator rotates its input pixels by one group a clock instead
+of selecting the group by its phase, so no phase mux stands in front of its
+squares. The transform evaluator takes the inverse Haar step on the levels
+ahead of the dequantizer product. The sum and the difference of a group
+share their factor and shift, so the result is exact, and the wide sums
+leave the inverse core stage. The candidates are unchanged bit for bit, as
+the unit tests of the evaluators and the top-level tests check.
+
+Synthesis stops working on a path once it meets the clock, so a unit built
+alone shows little of its margin. Each evaluator was built alone through a
+flat-port wrapper in ``syn/pnr/`` with ``make synth`` (``SYNTH_TOP`` set to
+the wrapper, which is added to ``SYNTH_LIST``). After these changes each met
+12.5 ns. With the period of the constraints set to 11.5 ns each met as well,
+before these changes and after them. The block-prediction path missed only
+in runs of the whole design.
+
+Runs of the whole design that time the evaluators alone, with ``make synth``
+and ``SYNTH_SDC`` naming a copy of the constraints that adds false paths to
+every other unit and to the outputs, give the results in the following
+table. Slack is in ns, by the layout estimate.
+
+==========  ===============  ======  =========================================  ======
+Period      RTL              Result  Latest evaluator path                      Slack
+==========  ===============  ======  =========================================  ======
+12.5 ns     Before changes   Met     ``best_key`` to ``q1_level`` (block        +0.02
+                                     prediction)
+12.5 ns     After changes    Met     ``in_pix`` to ``dist_acc`` (midpoint)      +0.01
+12.2 ns     Before changes   Met     ``best_key`` to ``q1_level`` (block        +0.04
+                                     prediction)
+12.2 ns     After changes    Met     ``s5_lifted`` to ``s6_inverse``            +0.04
+                                     (transform)
+==========  ===============  ======  =========================================  ======
+
+Timed alone, the evaluators can therefore be built with 0.3 ns to spare at
+12.5 ns, before these changes as well as after them. The runs show where
+synthesis stopped, not the margin that the whole design leaves, and the
+per-unit run of section 12 remains the one that found the miss.
