@@ -403,11 +403,10 @@ module sch_ev_bp
   // Reference stage
   // ===========================================================================
 
-  // The reference and the residual are registered before the quantizer,
-  // because the window mux behind the search result leaves no time for the
-  // quantizer in the same clock.
+  // The residual against the chosen reference is registered before the
+  // quantizer, because the window mux behind the search result leaves no
+  // time for the quantizer in the same clock.
   logic       [OffsetW-1:0] best_index;
-  sch_blk_t                 ref_next;
   residuals_t               residual_next;
   shifts_t                  shift_now;
 
@@ -416,12 +415,10 @@ module sch_ev_bp
   // a decoder predicts row 0 from the midpoints, so the candidate does too
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
-      ref_next[i] = '0;
       for (int comp = 0; comp < Comps; comp++) begin
         sch_smp_t value;
         value = hold_above_valid ? get_comp(hold_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
             comp_mid(comp, hold_depth10);
-        ref_next[i] = set_comp(ref_next[i], comp, value);
         residual_next[comp][i] = get_comp(hold_pix[i], comp) - value;
       end
     end
@@ -435,7 +432,6 @@ module sch_ev_bp
 
   logic                     sel_valid;
   sch_blk_t                 sel_pix;
-  sch_blk_t                 sel_ref;
   residuals_t               sel_residual;
   logic                     sel_offered;
   logic       [OffsetW-1:0] sel_index;
@@ -456,7 +452,6 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (advance && best_done) begin
       sel_pix      <= hold_pix;
-      sel_ref      <= ref_next;
       sel_residual <= residual_next;
       sel_offered  <= hold_above_valid;
       sel_index    <= best_index;
@@ -472,13 +467,18 @@ module sch_ev_bp
   // Quantizer stage
   // ===========================================================================
 
-  // The reconstruction error is taken from the quantizer remainder here, as
-  // source minus clamp(source - remainder), so that the squares of the
-  // distortion stage do not wait behind a subtraction.
-  levels_t level_next;
-  errors_t error_next;
+  // The reconstruction is taken from the quantizer remainder here, as
+  // clamp(source - remainder), and its error as the source minus that, so
+  // that the squares of the distortion stage do not wait behind a
+  // subtraction.
+  levels_t  level_next;
+  errors_t  error_next;
+  sch_blk_t recon_next;
 
   always_comb begin
+    for (int i = 0; i < BlockPixels; i++) begin
+      recon_next[i] = '0;
+    end
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
         sch_smp_t source;
@@ -493,10 +493,13 @@ module sch_ev_bp
         high = comp_high(comp, sel_depth10);
         level_next[comp][i] = quant_pow2(sel_residual[comp][i], sel_shift[comp]);
         if (unclamped < low) begin
+          recon_next[i] = set_comp(recon_next[i], comp, low);
           error_next[comp][i] = ErrW'(source - low);
         end else if (unclamped > high) begin
+          recon_next[i] = set_comp(recon_next[i], comp, high);
           error_next[comp][i] = ErrW'(source - high);
         end else begin
+          recon_next[i] = set_comp(recon_next[i], comp, unclamped);
           error_next[comp][i] = ErrW'(remainder);
         end
       end
@@ -505,13 +508,12 @@ module sch_ev_bp
 
   logic                    q1_valid;
   errors_t                 q1_error;
-  sch_blk_t                q1_ref;
+  sch_blk_t                q1_recon;
   levels_t                 q1_level;
   logic                    q1_offered;
   logic      [OffsetW-1:0] q1_index;
   sch_tag_t                q1_tag;
   logic      [    QpW-1:0] q1_qp;
-  shifts_t                 q1_shift;
   sch_kctx_t               q1_k;
   logic                    q1_depth10;
 
@@ -526,36 +528,27 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (advance && sel_valid) begin
       q1_error   <= error_next;
-      q1_ref     <= sel_ref;
+      q1_recon   <= recon_next;
       q1_level   <= level_next;
       q1_offered <= sel_offered;
       q1_index   <= sel_index;
       q1_tag     <= sel_tag;
       q1_qp      <= sel_qp;
-      q1_shift   <= sel_shift;
       q1_k       <= sel_k;
       q1_depth10 <= sel_depth10;
     end
   end
 
   // ===========================================================================
-  // Reconstruction and code lengths
+  // Code lengths
   // ===========================================================================
 
-  sch_blk_t recon_next;
   mapped_t  mapped_next;
   lengths_t length_next;
 
   always_comb begin
-    for (int i = 0; i < BlockPixels; i++) begin
-      recon_next[i] = '0;
-    end
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        sch_smp_t recon;
-        recon = recon_pow2(get_comp(q1_ref[i], comp), q1_level[comp][i], q1_shift[comp], comp,
-                           q1_depth10);
-        recon_next[i] = set_comp(recon_next[i], comp, recon);
         mapped_next[comp][i] = map_signed(q1_level[comp][i]);
       end
       for (int g = 0; g < Groups; g++) begin
@@ -589,7 +582,7 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (advance && q1_valid) begin
-      q2_recon   <= recon_next;
+      q2_recon   <= q1_recon;
       q2_error   <= q1_error;
       q2_mapped  <= mapped_next;
       q2_length  <= length_next;
