@@ -978,9 +978,9 @@ Total           1,030,088  122,617     19.01       28
 ==============  =========  ==========  ==========  ======
 
 The block-prediction evaluator holds two copies of its 40-column search
-window, a skid register and a stage that registers the reference and the
-residual of the chosen offset (section 12.2), and the decision two banks of
-every candidate.
+window, a skid register and a stage that registers the residual against the
+chosen offset (section 12.2), and the decision two banks of every
+candidate.
 The mux holds four balance FIFOs of sixteen entries (section 7.3). The parser
 keeps its demux contexts in one 512x64 SRAM (section 8.3) and its fetch
 context, which is read five columns a clock, in flops.
@@ -1031,14 +1031,15 @@ take any value. ``sch_ingest``, ``sch_enc_nbr``, ``sch_ev_xform``,
 12.2 Evaluator Paths
 --------------------
 
-The block-prediction evaluator registers the reference and the residual of
-the chosen offset in a stage of their own, between the search and the
-quantizer. The offset decode and the 32-way window mux behind ``best_key``
-left no time for the quantizer in the same clock. The quantizer stage also
-takes the reconstruction error from the remainder of the residual, as the
-source minus the clamped difference of source and remainder, so that the
-distortion stage starts its squares from a register. The candidate leaves
-one clock later, and a block still enters every four clocks.
+The block-prediction evaluator registers the residual against the chosen
+offset in a stage of its own, between the search and the quantizer. The
+offset decode and the 32-way window mux behind ``best_key`` left no time for
+the quantizer in the same clock. The quantizer stage also takes the
+reconstruction from the remainder of the residual, as the clamped difference
+of source and remainder, and its error as the source minus that. The
+distortion stage therefore starts its squares from a register, and no second
+adder rebuilds the samples from the levels. The candidate leaves one clock
+later, and a block still enters every four clocks.
 
 The midpoint evaluator rotates its input pixels by one group a clock instead
 of selecting the group by its phase, so no phase mux stands in front of its
@@ -1052,9 +1053,9 @@ Synthesis stops working on a path once it meets the clock, so a unit built
 alone shows little of its margin. Each evaluator was built alone through a
 flat-port wrapper in ``syn/pnr/`` with ``make synth`` (``SYNTH_TOP`` set to
 the wrapper, which is added to ``SYNTH_LIST``). After these changes each met
-12.5 ns. With the period of the constraints set to 11.5 ns each met as well,
-before these changes and after them. The block-prediction path missed only
-in runs of the whole design.
+12.5 ns. Before them each met even with the period of the constraints set to
+11.5 ns, so such runs cannot show a margin. The block-prediction path missed
+only in runs of the whole design.
 
 Runs of the whole design that time the evaluators alone, with ``make synth``
 and ``SYNTH_SDC`` naming a copy of the constraints that adds false paths to
@@ -1066,14 +1067,18 @@ Period      RTL              Result  Latest evaluator path                      
 ==========  ===============  ======  =========================================  ======
 12.5 ns     Before changes   Met     ``best_key`` to ``q1_level`` (block        +0.02
                                      prediction)
-12.5 ns     After changes    Met     ``in_pix`` to ``dist_acc`` (midpoint)      +0.01
 12.2 ns     Before changes   Met     ``best_key`` to ``q1_level`` (block        +0.04
                                      prediction)
-12.2 ns     After changes    Met     ``s5_lifted`` to ``s6_inverse``            +0.04
-                                     (transform)
+12.2 ns     After changes    Met     ``in_pix`` to ``out_dist`` (midpoint)      +0.12
 ==========  ===============  ======  =========================================  ======
 
 Timed alone, the evaluators can therefore be built with 0.3 ns to spare at
 12.5 ns, before these changes as well as after them. The runs show where
 synthesis stopped, not the margin that the whole design leaves, and the
 per-unit run of section 12 remains the one that found the miss.
+
+After these changes the flat run of ``make synth`` met 12.5 ns by 0.07 ns,
+with its latest path inside the DPCM evaluator, and the run that keeps
+``sch_ev_bp`` apart (``SYNTH_KEEP=sch_ev_bp``) met it by 0.01 ns, with its
+latest path from the decision into the DPCM evaluator. No evaluator path was
+among the latest paths of either run.
