@@ -32,10 +32,6 @@ module sch_ev_bp
   localparam int PhaseCols = OffsetsPerPhase + BlockW - 1;
   localparam int HeaderBits = 7;
 
-  localparam int WeightY = 12;
-  localparam int WeightCo = 2;
-  localparam int WeightCg = 3;
-
   // sums of absolute differences, 8 columns of one line and then the block
   localparam int DiffW = CW;
   localparam int LineSadW = DiffW + 3;
@@ -52,6 +48,7 @@ module sch_ev_bp
   typedef err_t [Comps-1:0][BlockPixels-1:0] errors_t;
   typedef logic [Comps-1:0][ShiftW-1:0] shifts_t;
   typedef sch_level_t [Comps-1:0][BlockPixels-1:0] levels_t;
+  typedef sch_smp_t [Comps-1:0][BlockPixels-1:0] residuals_t;
   typedef sch_val_t [Comps-1:0][BlockPixels-1:0] mapped_t;
   typedef logic [Comps-1:0][Groups-1:0][GroupLenW-1:0] lengths_t;
 
@@ -88,7 +85,8 @@ module sch_ev_bp
     square_y  = (2 * ErrW)'(error_y) * (2 * ErrW)'(error_y);
     square_co = (2 * ErrW)'(error_co) * (2 * ErrW)'(error_co);
     square_cg = (2 * ErrW)'(error_cg) * (2 * ErrW)'(error_cg);
-    return PixelDistW'(WeightY * square_y + WeightCo * square_co + WeightCg * square_cg);
+    return PixelDistW'(DistWeightY * square_y + DistWeightCo * square_co +
+                      DistWeightCg * square_cg);
   endfunction
 
   // ===========================================================================
@@ -99,59 +97,57 @@ module sch_ev_bp
   // holds the whole pipeline in place. The skid register takes a block
   // whenever it is empty, so that a stall or a search in progress does not
   // hold the neighbourhood store's fork.
-  logic              advance;
-  logic              in_valid;
-  logic [PhaseW-1:0] phase;
-  logic              last_phase;
-  logic              in_slot;
-  logic              in_load;
-  logic              skid_valid;
-  logic              take;
-  logic              in_fill;
+  typedef struct packed {
+    sch_blk_t       pix;
+    window_t        above;
+    logic           above_valid;
+    sch_tag_t       tag;
+    logic [QpW-1:0] qp;
+    sch_kctx_t      k;
+    logic           depth10;
+  } entry_t;
+
+  logic                advance;
+  logic                in_valid;
+  logic   [PhaseW-1:0] phase;
+  logic                last_phase;
+  logic                in_slot;
+  logic                in_load;
+  logic                in_fill;
+  entry_t              entry_in;
+  entry_t              entry_out;
+  logic                entry_valid;
 
   assign advance    = !cand.valid || cand.ready;
   assign last_phase = phase == PhaseW'(Phases - 1);
   assign in_slot    = !in_valid || last_phase;
   assign in_load    = advance && in_slot;
-  assign nbr.ready  = rst_n && !skid_valid;
-  assign take       = nbr.valid && nbr.ready;
-  assign in_fill    = in_load && (skid_valid || take);
+  assign in_fill    = in_load && entry_valid;
 
-  // ===========================================================================
-  // Skid register
-  // ===========================================================================
-
-  sch_blk_t            skid_pix;
-  window_t             skid_above;
-  logic                skid_above_valid;
-  sch_tag_t            skid_tag;
-  logic      [QpW-1:0] skid_qp;
-  sch_kctx_t           skid_k;
-  logic                skid_depth10;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (take && !in_load) begin
-      skid_valid <= 1'b1;
-    end else if (in_load) begin
-      skid_valid <= 1'b0;
+  always_comb begin
+    entry_in.pix         = nbr.pix;
+    entry_in.above_valid = nbr.above_valid;
+    entry_in.tag         = nbr.tag;
+    entry_in.qp          = nbr.qp;
+    entry_in.k           = nbr.k;
+    entry_in.depth10     = SCH_HAS_10BIT && cfg.fmt.depth10;
+    for (int line = 0; line < Lines; line++) begin
+      entry_in.above[line] = nbr.above[line][WindowCols-1:0];
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take && !in_load) begin
-      skid_pix         <= nbr.pix;
-      skid_above_valid <= nbr.above_valid;
-      skid_tag         <= nbr.tag;
-      skid_qp          <= nbr.qp;
-      skid_k           <= nbr.k;
-      skid_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
-      for (int line = 0; line < Lines; line++) begin
-        skid_above[line] <= nbr.above[line][WindowCols-1:0];
-      end
-    end
-  end
+  sch_skid #(
+      .WIDTH($bits(entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr.valid),
+      .in_ready (nbr.ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(in_load),
+      .out_data (entry_out)
+  );
 
   // ===========================================================================
   // Input register
@@ -175,7 +171,7 @@ module sch_ev_bp
       phase    <= '0;
     end else if (advance) begin
       if (in_slot) begin
-        in_valid <= skid_valid || take;
+        in_valid <= entry_valid;
         phase    <= '0;
       end else begin
         phase <= phase + 1'b1;
@@ -185,28 +181,19 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      if (skid_valid) begin
-        in_pix         <= skid_pix;
-        in_above_valid <= skid_above_valid;
-        in_tag         <= skid_tag;
-        in_qp          <= skid_qp;
-        in_k           <= skid_k;
-        in_depth10     <= skid_depth10;
-      end else begin
-        in_pix         <= nbr.pix;
-        in_above_valid <= nbr.above_valid;
-        in_tag         <= nbr.tag;
-        in_qp          <= nbr.qp;
-        in_k           <= nbr.k;
-        in_depth10     <= SCH_HAS_10BIT && cfg.fmt.depth10;
-      end
+      in_pix         <= entry_out.pix;
+      in_above_valid <= entry_out.above_valid;
+      in_tag         <= entry_out.tag;
+      in_qp          <= entry_out.qp;
+      in_k           <= entry_out.k;
+      in_depth10     <= entry_out.depth10;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
       for (int line = 0; line < Lines; line++) begin
-        in_above[line] <= skid_valid ? skid_above[line] : nbr.above[line][WindowCols-1:0];
+        in_above[line] <= entry_out.above[line];
       end
     end else if (advance && in_valid && !last_phase) begin
       for (int line = 0; line < Lines; line++) begin
@@ -413,28 +400,29 @@ module sch_ev_bp
   end
 
   // ===========================================================================
-  // Reference and quantizer stage
+  // Reference stage
   // ===========================================================================
 
-  logic     [OffsetW-1:0] best_index;
-  sch_blk_t               ref_next;
+  // The residual against the chosen reference is registered before the
+  // quantizer, because the window mux behind the search result leaves no
+  // time for the quantizer in the same clock.
+  logic       [OffsetW-1:0] best_index;
+  residuals_t               residual_next;
+  shifts_t                  shift_now;
 
   assign best_index = index_of(best_key[OffsetW-1:0]);
 
   // a decoder predicts row 0 from the midpoints, so the candidate does too
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
-      ref_next[i] = '0;
       for (int comp = 0; comp < Comps; comp++) begin
         sch_smp_t value;
         value = hold_above_valid ? get_comp(hold_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
             comp_mid(comp, hold_depth10);
-        ref_next[i] = set_comp(ref_next[i], comp, value);
+        residual_next[comp][i] = get_comp(hold_pix[i], comp) - value;
       end
     end
   end
-
-  shifts_t shift_now;
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
@@ -442,59 +430,50 @@ module sch_ev_bp
     end
   end
 
-  levels_t level_next;
-
-  always_comb begin
-    for (int comp = 0; comp < Comps; comp++) begin
-      for (int i = 0; i < BlockPixels; i++) begin
-        level_next[comp][i] =
-            quant_pow2(get_comp(hold_pix[i], comp) - get_comp(ref_next[i], comp), shift_now[comp]);
-      end
-    end
-  end
-
-  logic                    q1_valid;
-  sch_blk_t                q1_pix;
-  sch_blk_t                q1_ref;
-  levels_t                 q1_level;
-  logic                    q1_offered;
-  logic      [OffsetW-1:0] q1_index;
-  sch_tag_t                q1_tag;
-  logic      [    QpW-1:0] q1_qp;
-  shifts_t                 q1_shift;
-  sch_kctx_t               q1_k;
-  logic                    q1_depth10;
+  logic                     sel_valid;
+  sch_blk_t                 sel_pix;
+  residuals_t               sel_residual;
+  logic                     sel_offered;
+  logic       [OffsetW-1:0] sel_index;
+  sch_tag_t                 sel_tag;
+  logic       [    QpW-1:0] sel_qp;
+  shifts_t                  sel_shift;
+  sch_kctx_t                sel_k;
+  logic                     sel_depth10;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      q1_valid <= 1'b0;
+      sel_valid <= 1'b0;
     end else if (advance) begin
-      q1_valid <= best_done;
+      sel_valid <= best_done;
     end
   end
 
   always_ff @(posedge clk) begin
     if (advance && best_done) begin
-      q1_pix     <= hold_pix;
-      q1_ref     <= ref_next;
-      q1_level   <= level_next;
-      q1_offered <= hold_above_valid;
-      q1_index   <= best_index;
-      q1_tag     <= hold_tag;
-      q1_qp      <= hold_qp;
-      q1_shift   <= shift_now;
-      q1_k       <= hold_k;
-      q1_depth10 <= hold_depth10;
+      sel_pix      <= hold_pix;
+      sel_residual <= residual_next;
+      sel_offered  <= hold_above_valid;
+      sel_index    <= best_index;
+      sel_tag      <= hold_tag;
+      sel_qp       <= hold_qp;
+      sel_shift    <= shift_now;
+      sel_k        <= hold_k;
+      sel_depth10  <= hold_depth10;
     end
   end
 
   // ===========================================================================
-  // Reconstruction and code lengths
+  // Quantizer stage
   // ===========================================================================
 
+  // The reconstruction is taken from the quantizer remainder here, as
+  // clamp(source - remainder), and its error as the source minus that, so
+  // that the squares of the distortion stage do not wait behind a
+  // subtraction.
+  levels_t  level_next;
+  errors_t  error_next;
   sch_blk_t recon_next;
-  mapped_t  mapped_next;
-  lengths_t length_next;
 
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
@@ -502,10 +481,74 @@ module sch_ev_bp
     end
     for (int comp = 0; comp < Comps; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        sch_smp_t recon;
-        recon = recon_pow2(get_comp(q1_ref[i], comp), q1_level[comp][i], q1_shift[comp], comp,
-                           q1_depth10);
-        recon_next[i] = set_comp(recon_next[i], comp, recon);
+        sch_smp_t source;
+        sch_smp_t remainder;
+        sch_smp_t unclamped;
+        sch_smp_t low;
+        sch_smp_t high;
+        source = get_comp(sel_pix[i], comp);
+        remainder = pow2_remainder(sel_residual[comp][i], sel_shift[comp]);
+        unclamped = source - remainder;
+        low = comp_low(comp, sel_depth10);
+        high = comp_high(comp, sel_depth10);
+        level_next[comp][i] = quant_pow2(sel_residual[comp][i], sel_shift[comp]);
+        if (unclamped < low) begin
+          recon_next[i] = set_comp(recon_next[i], comp, low);
+          error_next[comp][i] = ErrW'(source - low);
+        end else if (unclamped > high) begin
+          recon_next[i] = set_comp(recon_next[i], comp, high);
+          error_next[comp][i] = ErrW'(source - high);
+        end else begin
+          recon_next[i] = set_comp(recon_next[i], comp, unclamped);
+          error_next[comp][i] = ErrW'(remainder);
+        end
+      end
+    end
+  end
+
+  logic                    q1_valid;
+  errors_t                 q1_error;
+  sch_blk_t                q1_recon;
+  levels_t                 q1_level;
+  logic                    q1_offered;
+  logic      [OffsetW-1:0] q1_index;
+  sch_tag_t                q1_tag;
+  logic      [    QpW-1:0] q1_qp;
+  sch_kctx_t               q1_k;
+  logic                    q1_depth10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q1_valid <= 1'b0;
+    end else if (advance) begin
+      q1_valid <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && sel_valid) begin
+      q1_error   <= error_next;
+      q1_recon   <= recon_next;
+      q1_level   <= level_next;
+      q1_offered <= sel_offered;
+      q1_index   <= sel_index;
+      q1_tag     <= sel_tag;
+      q1_qp      <= sel_qp;
+      q1_k       <= sel_k;
+      q1_depth10 <= sel_depth10;
+    end
+  end
+
+  // ===========================================================================
+  // Code lengths
+  // ===========================================================================
+
+  mapped_t  mapped_next;
+  lengths_t length_next;
+
+  always_comb begin
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int i = 0; i < BlockPixels; i++) begin
         mapped_next[comp][i] = map_signed(q1_level[comp][i]);
       end
       for (int g = 0; g < Groups; g++) begin
@@ -520,7 +563,7 @@ module sch_ev_bp
 
   logic                    q2_valid;
   sch_blk_t                q2_recon;
-  sch_blk_t                q2_pix;
+  errors_t                 q2_error;
   mapped_t                 q2_mapped;
   lengths_t                q2_length;
   logic                    q2_offered;
@@ -539,8 +582,8 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (advance && q1_valid) begin
-      q2_recon   <= recon_next;
-      q2_pix     <= q1_pix;
+      q2_recon   <= q1_recon;
+      q2_error   <= q1_error;
       q2_mapped  <= mapped_next;
       q2_length  <= length_next;
       q2_offered <= q1_offered;
@@ -557,18 +600,12 @@ module sch_ev_bp
 
   // The pixel distortions are summed in the output stage, because the
   // squares leave no time for the sum here.
-  errors_t                  error_now;
-  logic    [PixelDistW-1:0] pixel_dist_next[BlockPixels];
-  logic    [     CostW-1:0] cost_next;
+  logic [PixelDistW-1:0] pixel_dist_next[BlockPixels];
+  logic [     CostW-1:0] cost_next;
 
   always_comb begin
-    for (int comp = 0; comp < Comps; comp++) begin
-      for (int i = 0; i < BlockPixels; i++) begin
-        error_now[comp][i] = ErrW'(get_comp(q2_pix[i], comp) - get_comp(q2_recon[i], comp));
-      end
-    end
     for (int i = 0; i < BlockPixels; i++) begin
-      pixel_dist_next[i] = pixel_dist(error_now[0][i], error_now[1][i], error_now[2][i]);
+      pixel_dist_next[i] = pixel_dist(q2_error[0][i], q2_error[1][i], q2_error[2][i]);
     end
     cost_next = CostW'(HeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin

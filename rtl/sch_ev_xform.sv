@@ -76,11 +76,19 @@ module sch_ev_xform
   // the fourth. The skid register takes the next block whenever it is empty,
   // so that a waiting candidate or a block in progress does not hold the
   // neighbourhood store's fork.
+  typedef struct packed {
+    logic                  depth10;
+    logic                  above_valid;
+    logic [QpW-1:0]        qp;
+    sch_blk_t              pix;
+    sch_ycc_t [BlockW-1:0] upper;
+    info_t                 info;
+  } entry_t;
+
   logic                  in_valid;
   logic     [PhaseW-1:0] in_phase;
   logic                  in_load;
   logic                  in_fill;
-  logic                  take;
   logic     [ SlotW-1:0] in_slot;
   logic     [ SlotW-1:0] next_slot;
   logic                  in_depth10;
@@ -88,41 +96,36 @@ module sch_ev_xform
   logic     [   QpW-1:0] in_qp;
   sch_blk_t              in_pix;
   sch_ycc_t [BlockW-1:0] in_upper;
-  info_t                 info             [Slots];
+  info_t                 info           [Slots];
 
-  logic                  skid_valid;
-  logic                  skid_depth10;
-  logic                  skid_above_valid;
-  logic     [   QpW-1:0] skid_qp;
-  sch_blk_t              skid_pix;
-  sch_ycc_t [BlockW-1:0] skid_upper;
-  info_t                 skid_info;
+  entry_t                entry_in;
+  entry_t                entry_out;
+  logic                  entry_valid;
 
-  assign in_load   = flow && (!in_valid || in_phase == PhaseW'(Comps));
-  assign nbr.ready = rst_n && !skid_valid;
-  assign take      = nbr.valid && nbr.ready;
-  assign in_fill   = in_load && (skid_valid || take);
+  assign entry_in = '{
+          depth10: depth10,
+          above_valid: nbr.above_valid,
+          qp: nbr.qp,
+          pix: nbr.pix,
+          upper: nbr.above[UpperLine][NbrWinLeft+:BlockW],
+          info: '{tag: nbr.tag, qp: nbr.qp, k: nbr.k}
+      };
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (take && !in_load) begin
-      skid_valid <= 1'b1;
-    end else if (in_load) begin
-      skid_valid <= 1'b0;
-    end
-  end
+  sch_skid #(
+      .WIDTH($bits(entry_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (nbr.valid),
+      .in_ready (nbr.ready),
+      .in_data  (entry_in),
+      .out_valid(entry_valid),
+      .out_ready(in_load),
+      .out_data (entry_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (take && !in_load) begin
-      skid_depth10     <= depth10;
-      skid_above_valid <= nbr.above_valid;
-      skid_qp          <= nbr.qp;
-      skid_pix         <= nbr.pix;
-      skid_upper       <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
-      skid_info        <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
-    end
-  end
+  assign in_load = flow && (!in_valid || in_phase == PhaseW'(Comps));
+  assign in_fill = in_load && entry_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,22 +145,13 @@ module sch_ev_xform
 
   always_ff @(posedge clk) begin
     if (in_fill) begin
-      in_slot <= next_slot;
-      if (skid_valid) begin
-        in_depth10      <= skid_depth10;
-        in_above_valid  <= skid_above_valid;
-        in_qp           <= skid_qp;
-        in_pix          <= skid_pix;
-        in_upper        <= skid_upper;
-        info[next_slot] <= skid_info;
-      end else begin
-        in_depth10      <= depth10;
-        in_above_valid  <= nbr.above_valid;
-        in_qp           <= nbr.qp;
-        in_pix          <= nbr.pix;
-        in_upper        <= nbr.above[UpperLine][NbrWinLeft+:BlockW];
-        info[next_slot] <= '{tag: nbr.tag, qp: nbr.qp, k: nbr.k};
-      end
+      in_slot         <= next_slot;
+      in_depth10      <= entry_out.depth10;
+      in_above_valid  <= entry_out.above_valid;
+      in_qp           <= entry_out.qp;
+      in_pix          <= entry_out.pix;
+      in_upper        <= entry_out.upper;
+      info[next_slot] <= entry_out.info;
     end
   end
 
@@ -317,20 +311,20 @@ module sch_ev_xform
   end
 
   // ===========================================================================
-  // Stage 5: dequantizer product and code lengths
+  // Stage 5: dequantizer product, Haar step and code lengths
   // ===========================================================================
 
-  logic                                      s5_valid;
-  ctl_t                                      s5_ctl;
-  comp_smp_t                                 s5_src;
-  sch_smp_t  [     Halves-1:0]               s5_pred;
-  xf_dq_t    [BlockPixels-1:0]               s5_dequant;
-  comp_val_t                                 s5_mapped;
-  logic      [     Groups-1:0][      KW-1:0] s5_k;
-  logic      [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
+  logic                                       s5_valid;
+  ctl_t                                       s5_ctl;
+  comp_smp_t                                  s5_src;
+  sch_smp_t   [     Halves-1:0]               s5_pred;
+  xf_ihaar4_t [     Halves-1:0][   Lines-1:0] s5_lifted;
+  comp_val_t                                  s5_mapped;
+  logic       [     Groups-1:0][      KW-1:0] s5_k;
+  logic       [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
 
-  logic      [     Groups-1:0][      KW-1:0] k_now;
-  comp_val_t                                 mapped_now;
+  logic       [     Groups-1:0][      KW-1:0] k_now;
+  comp_val_t                                  mapped_now;
 
   always_comb begin
     k_now = info[s4_ctl.slot].k[0];
@@ -341,6 +335,29 @@ module sch_ev_xform
     end
     for (int i = 0; i < BlockPixels; i++) begin
       mapped_now[i] = map_signed(s4_level[i]);
+    end
+  end
+
+  // The Haar step is taken on the levels, ahead of the product, because the
+  // sum and the difference of a group share their factor and shift. The
+  // result is exact, and the wide adders leave the inverse core stage.
+  xf_ihaar4_t [Halves-1:0][Lines-1:0] lifted_now;
+
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      for (int line = 0; line < Lines; line++) begin
+        for (int freq = 0; freq < Groups; freq++) begin
+          logic signed [LevelW:0] pair;
+          sch_level_t             level_sum;
+          sch_level_t             level_diff;
+          level_sum = s4_level[xf_index(freq, 0, h)];
+          level_diff = s4_level[xf_index(freq, 1, h)];
+          pair = (line == 1) ? (LevelW + 1)'(level_sum) - (LevelW + 1)'(level_diff) :
+              (LevelW + 1)'(level_sum) + (LevelW + 1)'(level_diff);
+          lifted_now[h][line][freq] = (InvHaarW'(pair) * $signed({1'b0, xf_mf(freq)})) <<<
+              s4_ctl.shift;
+        end
+      end
     end
   end
 
@@ -359,15 +376,15 @@ module sch_ev_xform
       s5_pred   <= s4_pred;
       s5_mapped <= mapped_now;
       s5_k      <= k_now;
+      s5_lifted <= lifted_now;
       for (int i = 0; i < BlockPixels; i++) begin
-        s5_dequant[i]  <= xf_dequant_mul(s4_level[i], i / 4, s4_ctl.shift);
         s5_code_len[i] <= CodeLenW'(gr_length(mapped_now[i], k_now[i/4], s4_ctl.depth10));
       end
     end
   end
 
   // ===========================================================================
-  // Stage 6: inverse transform and group lengths
+  // Stage 6: inverse core transform and group lengths
   // ===========================================================================
 
   logic                                 s6_valid;
@@ -385,13 +402,8 @@ module sch_ev_xform
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       for (int line = 0; line < Lines; line++) begin
-        xf_ihaar4_t lifted;
         xf_icore4_t rows;
-        for (int freq = 0; freq < Groups; freq++) begin
-          lifted[freq] = xf_haar_inv(s5_dequant[xf_index(freq, 0, h)],
-                                     s5_dequant[xf_index(freq, 1, h)], line[0]);
-        end
-        rows = xf_core_inv(lifted);
+        rows = xf_core_inv(s5_lifted[h][line]);
         for (int j = 0; j < 4; j++) begin
           inverse_now[BlockW*line+4*h+j] = rows[j];
         end
@@ -567,9 +579,9 @@ module sch_ev_xform
     comp_dist = CompDistW'(s9_quarter[0]) + CompDistW'(s9_quarter[1]) +
         CompDistW'(s9_quarter[2]) + CompDistW'(s9_quarter[3]);
     case (s9_ctl.comp)
-      CompW'(0): weighted = (WeightedW'(comp_dist) << 3) + (WeightedW'(comp_dist) << 2);
-      CompW'(1): weighted = WeightedW'(comp_dist) << 1;
-      default:   weighted = (WeightedW'(comp_dist) << 1) + WeightedW'(comp_dist);
+      CompW'(0): weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightY);
+      CompW'(1): weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightCo);
+      default:   weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightCg);
     endcase
     last_comp = s9_ctl.comp == CompW'(Comps - 1);
   end
