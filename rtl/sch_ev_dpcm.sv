@@ -40,9 +40,9 @@ module sch_ev_dpcm
     logic [SquareW-1:0] square;
     square = SquareW'($signed(error) * $signed(error));
     case (comp)
-      0:       return DistW'(square) * DistW'(12);
-      1:       return DistW'(square) * DistW'(2);
-      default: return DistW'(square) * DistW'(3);
+      0:       return DistW'(square) * DistW'(DistWeightY);
+      1:       return DistW'(square) * DistW'(DistWeightCo);
+      default: return DistW'(square) * DistW'(DistWeightCg);
     endcase
   endfunction
 
