@@ -1,8 +1,8 @@
 # =============================================================================
-# pnr.mk : synthesis, layout and equivalence commands of one unit
+# pnr.mk : synthesis, layout, equivalence and simulation of one unit
 # =============================================================================
 
-PNR_THREADS ?= 3
+PNR_THREADS ?= 2
 
 # =============================================================================
 # Synthesis
@@ -66,3 +66,14 @@ pnr_equiv_cmd = (cd -P $(1) && \
   status=0; $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
   if [ $$status -eq 0 ]; then echo "proved golden_x=$$golden_x" > result.txt; \
   else echo "failed exit=$$status" > result.txt; fi; })
+
+# =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+# $(call pnr_gls_cmd,FILE_LIST,TOP,SEED,PARAMETERS,NETLIST,MODELS,CACHE,DEFINES)
+# Zero delay: specify blocks and timing checks of the models are off. Files
+# without a time unit take 1ns/1ps, the unit of the cell models.
+pnr_gls_cmd = $(SIM_TOOL) sim -f $(1) $(5) $(addprefix -v ,$(6)) $(addprefix -D,$(8)) \
+  --top $(2) --seed $(strip $(3)) +seed=$(strip $(3)) -nospecify --timescale 1ns/1ps \
+  --cache $(7) $(addprefix -G,$(4))
