@@ -4,13 +4,11 @@
 
 PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
 
-PNR_UNITS  ?= sch_fm_agent sch_ev_mp sch_ent_enc sch_regs sch_dec_out
+PNR_UNITS  ?= sch_fm_agent sch_ev_mp sch_ent_enc sch_regs sch_dec_out sch_ingest sch_enc_nbr \
+  sch_decide sch_ev_dpcm
 PNR_ROOT   ?= $(BUILD)/pnr
 PNR_SDC    ?= syn/sch_top.sdc
 PNR_CONFIG := $(abspath $(PNR_SCRIPTS)config.mk)
-
-# SRAM macros of each unit
-PNR_MACROS_sch_dec_out := RM_IHPSG13_1P_1024x64_c2_bm_bist
 
 # =============================================================================
 # Libraries
@@ -56,9 +54,12 @@ pnr-%:
 	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: synthesis failed"; exit 1; }
 
 	@echo "pnr $*: layout, log in $(PNR_ROOT)/$*/flow/flow.log"
-	@$(call pnr_flow_cmd,$(abspath $(PNR_ROOT)/$*/flow),$(PNR_CONFIG),\
+	@macros=""; for macro in $(MACROS); do \
+	  if grep -qw $$macro $(PNR_ROOT)/$*/synth/$*_pnr.v; then macros="$$macros $$macro"; fi; done; \
+	echo "pnr $*: SRAM macros:$${macros:- none}"; \
+	$(call pnr_flow_cmd,$(abspath $(PNR_ROOT)/$*/flow),$(PNR_CONFIG),\
 	  PNR_UNIT=$* PNR_TOP=$*_pnr PNR_NETLIST=$(abspath $(PNR_ROOT)/$*/synth/$*_pnr.v) \
-	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_MACROS="$(PNR_MACROS_$*)") || \
+	  PNR_SDC=$(abspath $(PNR_SDC)) PNR_MACROS="$$macros") || \
 	  { tail -n 20 $(PNR_ROOT)/$*/flow/flow.log; echo "pnr $*: layout failed"; exit 1; }
 
 	@echo "pnr $*: routing and timing checks, log in $(PNR_ROOT)/$*/check/check.log"
@@ -75,3 +76,4 @@ pnr-%:
 	@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv,$*_pnr,$(PNR_SLOW_LIBS))
 
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
+
