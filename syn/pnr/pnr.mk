@@ -77,3 +77,59 @@ pnr-%:
 
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
 
+# =============================================================================
+# Gate-level simulation
+# =============================================================================
+
+# Each test runs a unit test against the routed netlist of its unit, which
+# make pnr-<unit> must have written. A test gives the unit, the testbench,
+# the seed and the parameters of the unit test that it repeats.
+PNR_GLS_TESTS ?= regs_default regs_long dec_out_small dec_out_8bit dec_out_reset \
+  dec_out_narrow_rate
+
+PNR_GLS_regs_default        := sch_regs sch_regs_tb 21 SCH_HAS_10BIT=1 SCH_HAS_BP=1
+PNR_GLS_regs_long           := sch_regs sch_regs_tb 24 RANDOM_CYCLES=400000
+PNR_GLS_dec_out_small       := sch_dec_out sch_dec_out_tb 1 FRAME_W=64 FRAME_H=8
+PNR_GLS_dec_out_8bit        := sch_dec_out sch_dec_out_tb 2 FRAME_W=136 FRAME_H=10 DEPTH10=0
+PNR_GLS_dec_out_reset       := sch_dec_out sch_dec_out_tb 5 FRAME_W=72 FRAME_H=12 MID_RESET=1
+PNR_GLS_dec_out_narrow_rate := sch_dec_out sch_dec_out_tb 10 FRAME_W=64 FRAME_H=16 THROUGHPUT=1
+
+PNR_CELL_MODELS := $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+  $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v
+
+# The SRAM models of the kit, in their functional form
+PNR_GLS_MODELS_sch_dec_out  := $(PNR_SRAM)/verilog/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
+  $(PNR_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+PNR_GLS_DEFINES_sch_dec_out := FUNCTIONAL
+
+pnr_gls_unit       = $(word 1,$(PNR_GLS_$(1)))
+pnr_gls_tb         = $(word 2,$(PNR_GLS_$(1)))
+pnr_gls_seed       = $(word 3,$(PNR_GLS_$(1)))
+pnr_gls_parameters = $(wordlist 4,$(words $(PNR_GLS_$(1))),$(PNR_GLS_$(1)))
+pnr_gls_netlist    = $(PNR_ROOT)/$(1)/flow/results/ihp-sg13g2/$(1)/base/6_final.v
+
+.PHONY: pnr-gls
+
+pnr-gls:
+	@status=0; for test in $(PNR_GLS_TESTS); do \
+	  $(MAKE) --no-print-directory pnr-gls-$$test || status=1; done; \
+	exit $$status
+
+pnr-gls-%:
+	@test -n "$(PNR_GLS_$*)" || { echo "pnr-gls $*: no such test"; exit 1; }
+	@for file in $(call pnr_gls_netlist,$(call pnr_gls_unit,$*)) \
+	  $(PNR_SCRIPTS)gls/$(call pnr_gls_unit,$*)_gls.f $(PNR_CELL_MODELS) \
+	  $(PNR_GLS_MODELS_$(call pnr_gls_unit,$*)); do \
+	  test -f $$file || { echo "missing $$file"; echo "FAIL pnr-gls $*"; exit 1; }; done
+	@rm -rf $(PNR_ROOT)/gls/$*
+	@mkdir -p $(PNR_ROOT)/gls/$*
+	@echo "pnr-gls $*: log in $(PNR_ROOT)/gls/$*/sim.log"
+	@status=0; $(call pnr_gls_cmd,$(PNR_SCRIPTS)gls/$(call pnr_gls_unit,$*)_gls.f,$(call pnr_gls_tb,$*),\
+	  $(call pnr_gls_seed,$*),$(call pnr_gls_parameters,$*),\
+	  $(call pnr_gls_netlist,$(call pnr_gls_unit,$*)),\
+	  $(PNR_CELL_MODELS) $(PNR_GLS_MODELS_$(call pnr_gls_unit,$*)),\
+	  $(PNR_ROOT)/gls/$*/cache,$(PNR_GLS_DEFINES_$(call pnr_gls_unit,$*))) \
+	  > $(PNR_ROOT)/gls/$*/sim.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_ROOT)/gls/$*/sim.log; then \
+	  echo "PASS pnr-gls $*"; \
+	else tail -n 20 $(PNR_ROOT)/gls/$*/sim.log; echo "FAIL pnr-gls $* (exit $$status)"; exit 1; fi
