@@ -53,12 +53,15 @@ foreach instance [$block getInsts] {
 set unit [$block getDbUnitsPerMicron]
 set die [$block getDieArea]
 set die_area [expr {double([$die dx]) * [$die dy] / $unit / $unit}]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $unit / $unit}]
 
 record cells $cells
 record macros $macros
 record fillers $fillers
 record cell_area_um2 [format %.0f [expr {$cell_area / $unit / $unit}]]
 record die_area_um2 [format %.0f $die_area]
+record core_area_um2 [format %.0f $core_area]
 
 # =============================================================================
 # Routing

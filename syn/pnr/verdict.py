@@ -8,7 +8,8 @@ import sys
 from pathlib import Path
 
 KEYS = (
-    "cells", "macros", "fillers", "cell_area_um2", "die_area_um2", "nets_routed", "nets_unrouted",
+    "cells", "macros", "fillers", "cell_area_um2", "die_area_um2", "core_area_um2", "nets_routed",
+    "nets_unrouted",
     "drc_violations", "supply_faults", "setup_slack_slow", "hold_slack_slow", "setup_slack_fast",
     "hold_slack_fast", "ports_timed", "ports_open", "ports_constant", "complete",
 )
@@ -74,9 +75,10 @@ def row(unit, values, equivalence, problems):
         return f"{unit:<14}  {'not complete':<60}  failed"
     slacks = "  ".join(f"{values[key]:6.3f}" for key in SLACKS)
     verdict = "passed" if not problems else "failed"
+    utilisation = 100.0 * values["cell_area_um2"] / values["core_area_um2"]
     return (f"{unit:<14}  {int(values['cells']):>7,}  {values['cell_area_um2'] / 1e6:6.3f}  "
-            f"{values['die_area_um2'] / 1e6:6.3f}  {slacks}  {int(values['drc_violations']):>5}  "
-            f"{equivalence:<8}  {verdict}")
+            f"{values['die_area_um2'] / 1e6:6.3f}  {utilisation:4.1f}  {slacks}  "
+            f"{int(values['drc_violations']):>5}  {equivalence:<8}  {verdict}")
 
 
 def main():
@@ -88,9 +90,9 @@ def main():
 
     failed = False
     if args.table:
-        print(f"{'Unit':<14}  {'Cells':>7}  {'Area':>6}  {'Die':>6}  {'Setup':>6}  {'Hold':>6}  "
-              f"{'Setup':>6}  {'Hold':>6}  {'DRC':>5}  {'Proof':<8}  Verdict")
-        print(f"{'':<14}  {'':>7}  {'mm²':>6}  {'mm²':>6}  {'slow':>6}  {'slow':>6}  "
+        print(f"{'Unit':<14}  {'Cells':>7}  {'Area':>6}  {'Die':>6}  {'Util':>4}  {'Setup':>6}  "
+              f"{'Hold':>6}  {'Setup':>6}  {'Hold':>6}  {'DRC':>5}  {'Proof':<8}  Verdict")
+        print(f"{'':<14}  {'':>7}  {'mm²':>6}  {'mm²':>6}  {'%':>4}  {'slow':>6}  {'slow':>6}  "
               f"{'fast':>6}  {'fast':>6}  {'':>5}  {'':<8}")
     for unit in args.units:
         if not (args.root / unit).is_dir():
