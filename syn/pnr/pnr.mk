@@ -77,6 +77,19 @@ pnr-%:
 
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
 
+# The checks and the verdict again, on the layout of an earlier run
+pnr-check-%:
+	@test -f $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.odb || \
+	  { echo "pnr $*: no layout, run make pnr-$* first"; exit 1; }
+	@rm -rf $(PNR_ROOT)/$*/check
+	@mkdir -p $(PNR_ROOT)/$*/check
+	@echo "pnr $*: routing and timing checks, log in $(PNR_ROOT)/$*/check/check.log"
+	@CHECK_RESULTS=$(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base CHECK_OUT=$(PNR_ROOT)/$*/check \
+	  SLOW_LIB_FILES="$(PNR_SLOW_LIBS)" FAST_LIB_FILES="$(PNR_FAST_LIBS)" \
+	  $(call pnr_check_cmd,$(PNR_SCRIPTS)check.tcl,$(PNR_ROOT)/$*/check/check.log) || \
+	  { tail -n 20 $(PNR_ROOT)/$*/check/check.log; echo "pnr $*: checks failed to run"; exit 1; }
+	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
+
 # =============================================================================
 # Gate-level simulation
 # =============================================================================
