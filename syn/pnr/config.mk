@@ -56,11 +56,13 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # Timing repair and fill
 # =============================================================================
 
-# Timing after detailed routing strays from the estimate of the repair by up
-# to 0.1 ns in the neighbour store, whose ports reach SRAM inputs with a hold
-# time near 1 ns at the slow corner. Its repair keeps more margin in hand.
+# Hold after detailed routing strays from the estimate of the repair by up to
+# 0.16 ns in the units with the most ports, whose inputs all need hold cells.
+# In the neighbour store they reach SRAM inputs with a hold time near 1 ns at
+# the slow corner. The repair of these units keeps more margin in hand.
 PNR_HOLD_MARGIN_sch_enc_nbr  = 0.2
 PNR_SETUP_MARGIN_sch_enc_nbr = 0.15
+PNR_HOLD_MARGIN_sch_decide   = 0.2
 
 export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.05)
 export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0.05)
