@@ -61,6 +61,7 @@ pnr_equiv_cmd = (cd -P $(1) && \
     "clock: ['clk']" \
     "hints: ['in/stages']" \
     "budget_wall_s: 3600" \
+    "threads: $(PNR_THREADS)" \
     "report_json: report.json" \
     "log_file: equiv.log" > job.yaml; \
   status=0; $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
