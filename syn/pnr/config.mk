@@ -41,12 +41,10 @@ export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(ma
 # The units bring thousands of ports out, so pins may take every track. Where
 # pins on every track of the left and right edges crowd, the router leaves
 # Metal2 spacing faults at them, so the widest units keep every other track
-# free, and those with the most ports get a larger core to hold their pins.
-PNR_UTILIZATION_sch_decide  = 25
-PNR_UTILIZATION_sch_enc_nbr = 25
-PNR_PIN_TRACKS_sch_decide   = 2
-PNR_PIN_TRACKS_sch_enc_nbr  = 2
-PNR_PIN_TRACKS_sch_ev_dpcm  = 2
+# free, and the decision unit gets a larger core to hold its pins.
+PNR_UTILIZATION_sch_decide = 25
+PNR_PIN_TRACKS_sch_decide  = 2
+PNR_PIN_TRACKS_sch_ev_dpcm = 2
 
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
@@ -56,16 +54,8 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # Timing repair and fill
 # =============================================================================
 
-# Hold after detailed routing strays from the estimate of the repair by up to
-# 0.16 ns in the units with the most ports, whose inputs all need hold cells.
-# In the neighbour store they reach SRAM inputs with a hold time near 1 ns at
-# the slow corner. The repair of these units keeps more margin in hand.
-PNR_HOLD_MARGIN_sch_enc_nbr  = 0.2
-PNR_SETUP_MARGIN_sch_enc_nbr = 0.15
-PNR_HOLD_MARGIN_sch_decide   = 0.2
-
-export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.05)
-export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0.05)
+export HOLD_SLACK_MARGIN  = 0.05
+export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT    = 100
 export USE_FILL           = 1
 
