@@ -90,6 +90,20 @@ pnr-check-%:
 	  { tail -n 20 $(PNR_ROOT)/$*/check/check.log; echo "pnr $*: checks failed to run"; exit 1; }
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
 
+# The proof and the verdict again, on the layout of an earlier run
+pnr-equiv-%:
+	@test -f $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v || \
+	  { echo "pnr $*: no layout, run make pnr-$* first"; exit 1; }
+	@rm -rf $(PNR_ROOT)/$*/equiv
+	@mkdir -p $(PNR_ROOT)/$*/equiv/in
+	@echo "pnr $*: equivalence of the routed netlist, log in $(PNR_ROOT)/$*/equiv/run.log"
+	@$(call pnr_ref_cmd,$*_pnr,$(PNR_ROOT)/$*/equiv/in/ref.v,$(PNR_SLOW_LIBS),\
+	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: reference failed"; exit 1; }
+	@cp $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_ROOT)/$*/equiv/in/net.v
+	@cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/equiv/in/stages
+	@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv,$*_pnr,$(PNR_SLOW_LIBS))
+	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
+
 # =============================================================================
 # Gate-level simulation
 # =============================================================================
