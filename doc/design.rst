@@ -990,37 +990,105 @@ unit. Each unit is synthesized as its own top through a wrapper in
 ``syn/pnr/`` that brings its interface ports out flat, then placed and routed
 with the stock OpenROAD flow from one configuration and ``syn/sch_top.sdc``.
 Every port therefore has a maximum delay of 30% of the period and a minimum
-delay of 0. The cells fill 40% of the core, and the SRAM macros get a grid of
+delay of 0. The cells fill 40% of the core, and the pins may take every track
+of the edges. The SRAM macros of a unit are those that its netlist holds. The
+flow's macro placer places them with a halo of 40 µm, and they get a grid of
 their own on Metal5 that joins their supply pins to the TopMetal1 stripes.
 The routed netlist of each unit is then proved equal to the unit's RTL.
 
-The results of ``make pnr`` are listed in the following table. The row of
-``sch_ev_mp`` comes from a second run after its skid register was added. The
-RTL of the other four units did not change in between, and ``sch_fm_agent``,
-which the second run also took, gave the same figures in both. Cells are
-the placed standard cells, with the clock tree and the buffers and hold cells
-of the layout, but without fill and decap cells. The area is that of the
-cells and macros, and slack is given in ns against the 12.5 ns clock.
+Two units depart from these settings, as the following table shows.
+``sch_decide`` has 10,943 ports. With its pins on every track, the router was
+left with about 1,070 Metal2 spacing faults at the pins of the left edge,
+where the pins sat on neighbouring tracks, and that run was stopped.
 
-==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
-Unit            Cells    Area       Die        Setup  Hold   Setup  Hold   DRC  Equivalence
-                         (mm²)      (mm²)      slow   slow   fast   fast
-==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
-sch_fm_agent    11,998   0.176      0.428      2.034  0.295  5.910  0.093  0    proved
-sch_ev_mp       21,772   0.280      0.640      2.143  0.258  4.673  0.085  0    proved
-sch_ent_enc     15,618   0.213      0.506      2.839  0.213  4.237  0.069  0    proved
-sch_regs        20,754   0.310      0.770      1.269  0.322  3.586  0.108  0    proved
-sch_dec_out     12,066   1.240      3.072      0.160  0.219  3.027  0.107  0    proved
-==============  =======  =========  =========  =====  =====  =====  =====  ===  ===========
+================  =========  =================
+Unit              Core fill  Pin spacing
+================  =========  =================
+sch_decide        25%        every other track
+sch_ev_dpcm       40%        every other track
+Every other unit  40%        every track
+================  =========  =================
 
-The units met every check of ``make pnr``: every net routed, no DRC
-violation from the router, no negative slack at either corner, a minimum and
-a maximum delay on every timed port, supply grids whose shapes are all
-joined, and vias onto the supply pins of every macro. ``sch_dec_out`` holds
-four 1024x64 macros, and its slow-corner setup slack is the smallest. The
-proofs let every register that no reset sets power up as synthesis chose.
-For ``sch_fm_agent`` and ``sch_regs``, whose RTL leaves some values as x (a
-FIFO read past its last entry, a case with no matching arm), an x may also
-take any value. ``sch_ingest``, ``sch_enc_nbr``, ``sch_ev_xform``,
-``sch_ev_bp``, ``sch_ev_dpcm``, ``sch_decide``, ``sch_mux``,
-``sch_dec_parse`` and ``sch_dec_recon`` were not laid out.
+The results of ``make pnr`` are listed in the following table, one row for
+each unit (``make pnr-<unit>``). The rows of ``sch_fm_agent``, ``sch_ev_mp``
+and ``sch_ent_enc`` come from the runs before, which did not record the
+utilisation. The first two were not laid out again because their RTL is being
+changed. Cells are the placed standard cells, with the clock tree and the
+buffers and hold cells of the layout, but without fill and decap cells. The
+area is that of the cells and macros, the utilisation is that area over the
+core, and slack is given in ns against the 12.5 ns clock.
+
+============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
+Unit          Cells    Area   Die    Util.  Setup   Hold    Setup  Hold    DRC  Equivalence  Result
+                       (mm²)  (mm²)  (%)    slow    slow    fast   fast
+============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
+sch_fm_agent  11,998   0.176  0.428  n/a    2.034   0.295   5.910  0.093   0    proved       passed
+sch_ev_mp     21,772   0.280  0.640  n/a    2.143   0.258   4.673  0.085   0    proved       passed
+sch_ent_enc   15,618   0.213  0.506  n/a    2.839   0.213   4.237  0.069   0    proved       passed
+sch_regs      20,754   0.310  0.770  43.8   1.269   0.322   3.586  0.108   0    proved       passed
+sch_dec_out   12,066   1.240  3.072  42.1   0.160   0.219   3.027  0.107   0    proved       passed
+sch_ingest    24,932   0.982  2.447  42.1   1.374   0.067   3.659  0.023   0    proved       passed
+sch_enc_nbr   70,036   2.245  5.071  45.7   -0.015  -0.095  3.296  -0.003  0    proved       failed
+sch_decide    192,482  2.954  8.558  35.4   0.173   0.031   4.245  -0.105  0    proved       failed
+sch_ev_dpcm   118,319  1.494  3.532  44.0   0.378   0.309   5.247  0.135   0    no answer    failed
+============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
+
+A unit passes when every net is routed, the router reports no DRC violation,
+no slack is negative at either corner, every timed port has a minimum and a
+maximum delay, the shapes of each supply net are all joined, the grid reaches
+the supply pins of every macro by vias, and the proof closes. ``sch_dec_out``
+holds four 1024x64 macros, and its slow-corner setup slack is the smallest of
+the units that passed. ``sch_ingest`` holds four 512x64 macros.
+
+Two units fail on timing. ``sch_enc_nbr``, with eight 512x64 macros and one
+256x48 macro, misses hold by 0.095 ns at the slow corner from the port
+``fb_pix`` to the data inputs of a line macro, whose hold time is about 1 ns
+there, and by 0.003 ns on the same path at the fast corner. It misses setup
+by 0.015 ns at the slow corner on a path from the port ``blk_tag`` that runs
+through hold cells. ``sch_decide`` misses hold by 0.105 ns at the fast corner
+on a path from the port ``mid_tag`` into its midpoint queue. The repair of
+``sch_enc_nbr`` had counted its hold paths as met before detailed routing. A
+second run of ``sch_enc_nbr`` that kept a hold margin of 0.2 ns and a setup
+margin of 0.15 ns in the repair was stopped after 20 minutes of detailed
+routing with about 1,900 Metal2 faults, so neither margin is set. Hold fixing
+dominates the large units, because each input has a minimum delay of 0 while
+the clock reaches the registers after about 0.8 ns at the fast corner.
+``sch_decide`` was synthesized to 118,973 cells as its own top, and its
+layout added 43,281 hold cells.
+
+The proofs let every register that no reset sets power up as synthesis chose.
+For ``sch_fm_agent``, ``sch_regs``, ``sch_ingest`` and ``sch_decide``, whose
+RTL leaves some values as x (a FIFO or memory read past its last entry, a
+case with no matching arm), an x may also take any value. The proof of
+``sch_ev_dpcm`` ended without an answer (exit 2) when the disk ran full, so
+that unit counts as failed although its layout met every other check.
+``sch_ev_xform``, ``sch_ev_bp``, ``sch_mux``, ``sch_dec_parse`` and
+``sch_dec_recon`` were not laid out.
+
+``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
+pnr`` wrote, with the standard-cell models of the PDK and, for
+``sch_dec_out``, the functional model of its SRAM macro from the PDK. The
+simulation is functional with zero delay. No SDF is read, the specify blocks
+and timing checks of the models are off, and the registers start at x until
+the synchronous reset sets them. Only the default build was laid out, so only
+tests with its parameters run. Each testbench instantiates the unit as its
+unit test does, and a module of the same name in ``syn/pnr/gls/`` joins the
+interfaces to the flat ports of the netlist. The outputs of ``sch_dec_out``
+reach its testbench 1 ns after the clock edge, because the cells switch with
+zero delay and the testbench samples on the rising edge. The tests (``make
+pnr-gls-<test>``) repeat the parameters and seed of a unit test, and their
+results are listed in the following table.
+
+===================  ===========  =================================  ======
+Test                 Unit         Unit test repeated                 Result
+===================  ===========  =================================  ======
+regs_default         sch_regs     regs_default                       passed
+regs_long            sch_regs     regs_long (400,000 random clocks)  passed
+dec_out_small        sch_dec_out  dec_out_small                      passed
+dec_out_8bit         sch_dec_out  dec_out_8bit                       passed
+dec_out_reset        sch_dec_out  dec_out_reset                      passed
+dec_out_narrow_rate  sch_dec_out  dec_out_narrow_rate                passed
+===================  ===========  =================================  ======
+
+As a probe of these tests, one XOR cell was changed to an XNOR in a copy of
+each netlist, and ``regs_default`` and ``dec_out_small`` then failed.
