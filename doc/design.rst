@@ -1060,10 +1060,12 @@ The proofs let every register that no reset sets power up as synthesis chose.
 For ``sch_fm_agent``, ``sch_regs``, ``sch_ingest`` and ``sch_decide``, whose
 RTL leaves some values as x (a FIFO or memory read past its last entry, a
 case with no matching arm), an x may also take any value. The proof of
-``sch_ev_dpcm`` ended without an answer (exit 2) when the disk ran full, so
-that unit counts as failed although its layout met every other check.
-``sch_ev_xform``, ``sch_ev_bp``, ``sch_mux``, ``sch_dec_parse`` and
-``sch_dec_recon`` were not laid out.
+``sch_ev_dpcm`` gave no answer. Its first run ended with exit 2 when the disk
+ran full, and a second run (``make pnr-equiv-sch_ev_dpcm``), held to two
+threads, was stopped after 30 minutes of search. That unit therefore counts
+as failed, although its layout met every other check. ``sch_ev_xform``,
+``sch_ev_bp``, ``sch_mux``, ``sch_dec_parse`` and ``sch_dec_recon`` were not
+laid out.
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for
