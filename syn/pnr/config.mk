@@ -38,11 +38,17 @@ export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(ma
 # Floorplan and placement
 # =============================================================================
 
-export CORE_UTILIZATION ?= 40
-export PLACE_DENSITY    ?= 0.60
+# The units bring thousands of ports out, so pins may take every track. Where
+# pins on every track of the left and right edges crowd, the router leaves
+# Metal2 spacing faults at them, so the widest units keep every other track
+# free, and the decision unit gets a larger core to hold its pins.
+PNR_UTILIZATION_sch_decide = 25
+PNR_PIN_TRACKS_sch_decide  = 2
+PNR_PIN_TRACKS_sch_ev_dpcm = 2
 
-# The units bring thousands of ports out, so pins may take every track.
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
+export PLACE_DENSITY    ?= 0.60
+export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -min_distance_in_tracks
 
 # =============================================================================
 # Timing repair and fill
