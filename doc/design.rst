@@ -1046,54 +1046,58 @@ Feedback after the last candidate   at most 11      ``make run-loop_rate``
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 1,030,499 cells, of them 122,242 registers, and
-18.95 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.01 ns to spare by
-the layout estimate. The latest path runs from the parser's running context
-into a bank of its context store (section 8.3). Three paths missed the clock
-in earlier runs and were rebuilt. The line 1 step of the reconstruction's
-DPCM wavefront missed by 0.35 ns until its samples were rebuilt from
-thresholds (section 8.5). The DPCM evaluator's stage select missed by 0.28 to
-0.48 ns until it was copied per hypothesis and component, and its segment
-start flag missed by 0.44 ns, after the mux grew, until it was copied the
-same way. Synthesis stops working on a path once it meets the clock, so
-these figures say little about the margin of a path. Runs of the design
-before the mux change gave between +0.01 and +0.14 ns.
+synth``. Built flat it has 1,058,752 cells, of them 126,566 registers, and
+19.41 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.20 ns to spare by
+the layout estimate. The latest path is the parser demux's step loop, from
+its running context back into itself (section 8.3), which a register cannot
+break without a clock per step. Paths that missed the clock in earlier runs
+were rebuilt. The line 1 step of the reconstruction's DPCM wavefront missed
+by 0.35 ns until its samples were rebuilt from thresholds (section 8.5). The
+DPCM evaluator's stage select missed by 0.28 to 0.48 ns until it was copied
+per hypothesis and component, and its segment start flag missed by 0.44 ns
+until it was copied the same way. The block-prediction evaluator missed by
+0.41 ns from ``best_key`` to ``q1_level`` until that path got a stage of its
+own (section 12.2), and the parser's context store took its segment-end
+write one clock late to move the context out of the bank's path.
+Synthesis stops working on a path once it meets the clock, so these figures
+say little about the margin of a path. Runs of nearly the same RTL gave
+between +0.01 and +0.20 ns.
 
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
-across the borders. That run has 1,030,984 cells in all, 896 of them at the
-top, and misses 12.5 ns by 0.41 ns on a path inside the block-prediction
-evaluator (``best_key`` to ``q1_level``), which the flat run meets. That path
-was rebuilt after these runs (section 12.2).
+across the borders. That run has 1,072,478 cells in all, 833 of them at the
+top, and meets 12.5 ns by 0.25 ns, with its latest path from the row above
+of the reconstruction into its block stage.
 
 ==============  =========  ==========  ==========  ======
 Unit            Cells      Registers   Area (mm²)  Macros
 ==============  =========  ==========  ==========  ======
-sch_regs        17,602     3,259       0.29        0
-sch_ingest      19,745     3,876       0.94        4
-sch_enc_nbr     41,294     6,984       1.92        9
-sch_ev_mp       14,813     1,959       0.22        0
-sch_ev_xform    73,450     9,064       1.05        0
-sch_ev_bp       167,728    16,193      2.23        0
-sch_ev_dpcm     105,416    9,277       1.36        0
-sch_decide      82,997     17,156      1.43        0
-sch_ent_enc     12,874     1,621       0.18        0
-sch_mux         176,022    24,722      2.83        1
-sch_fm_agent    9,661      1,627       0.15        0
-sch_dec_parse   143,921    14,091      2.69        6
-sch_dec_recon   156,996    11,306      2.54        4
-sch_dec_out     7,569      1,482       1.18        4
-Total           1,030,088  122,617     19.01       28
+sch_regs        17,520     3,259       0.29        0
+sch_ingest      19,608     3,876       0.94        4
+sch_enc_nbr     41,601     6,984       1.92        9
+sch_ev_mp       15,281     1,959       0.22        0
+sch_ev_xform    71,768     9,080       1.03        0
+sch_ev_bp       171,167    17,641      2.31        0
+sch_ev_dpcm     106,982    9,277       1.37        0
+sch_decide      83,318     17,252      1.44        0
+sch_ent_enc     12,906     1,621       0.18        0
+sch_mux         199,469    26,303      3.13        1
+sch_fm_agent    9,694      1,633       0.15        0
+sch_dec_parse   147,135    14,974      2.75        6
+sch_dec_recon   167,649    11,594      2.64        4
+sch_dec_out     7,547      1,482       1.18        4
+Total           1,071,645  126,935     19.54       28
 ==============  =========  ==========  ==========  ======
 
 The block-prediction evaluator holds two copies of its 40-column search
 window, a skid register and a stage that registers the residual against the
 chosen offset (section 12.2), and the decision two banks of every
-candidate.
-The mux holds four balance FIFOs of sixteen entries (section 7.3). The parser
-keeps its demux contexts in one 512x64 SRAM (section 8.3) and its fetch
-context, which is read five columns a clock, in flops.
+candidate. The mux holds four balance FIFOs of sixteen entries (section 7.3)
+and two banks of a ten-line window (section 7.4). The parser keeps its demux
+contexts in one 512x64 SRAM (section 8.3) and its fetch context, which is
+read five columns a clock, in flops. The reconstruction carries the top two
+bits of every level beside its 14-bit value (section 8.4).
 
 12.1 Layout of the Units
 ------------------------
