@@ -110,8 +110,9 @@ frame.
 | Encoder and decoder, same slices, flat 10-bit frame | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_flat`) |
 | Encoder and decoder, same slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_cap`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64_cap`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (1,030,499 cells, 122,242 registers, 18.95 mm² with 28 SRAM macros) | `synth` |
-| Layout of five units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by each of the five (worst setup slack 0.160 ns, `sch_dec_out`); nine units not laid out | `pnr` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.20 ns (1,058,752 cells, 126,566 registers, 19.41 mm² with 28 SRAM macros) | `synth` |
+| Layout of single units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by six of the nine units laid out; `sch_enc_nbr` and `sch_decide` miss hold by up to 0.105 ns (and `sch_enc_nbr` setup by 0.015 ns), and the proof of `sch_ev_dpcm` gave no answer; five units not laid out | `pnr` |
+| Unit tests on routed netlists, zero delay | pass | 6 of 6 (`sch_regs`, `sch_dec_out`) | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
 | Mutants killed | every row, at most 2 waived | all 43 rows of the 24 units in the run (42 killed, 1 proved equivalent); of the 56 rows in all, 44 killed, 2 waived, 1 proved equivalent, 2 survived, 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
@@ -145,9 +146,11 @@ No test fails as a known issue, and `dv/known_issues.txt` lists none.
 * Verilator puts no coverage point on continuous assignments or package
   functions, so the coverage figures count about 920 line points and
   overstate how much of the logic ran.
-* Timing is the synthesis estimate for the whole design, and its margin is
-  thin: the flat run meets 12.5 ns by 0.01 ns, while the run that keeps
-  every unit apart misses by 0.41 ns inside the block-prediction evaluator.
-  Layout with static timing at both corners and equivalence checks covers
-  five small units, and the gate-level simulation of the synthesized
-  netlist has not been run.
+* Timing is the synthesis estimate for the whole design. The flat run meets
+  12.5 ns by 0.20 ns and the run that keeps every unit apart by 0.25 ns, but
+  runs of nearly the same RTL gave as little as +0.01 ns, so the margin is
+  thin. Layout covers nine units one at a time, and three of them fail
+  (design description, section 12.1): two miss hold on input ports, because
+  the constraints give every input a minimum delay of 0, and one proof of
+  the routed netlist did not finish. The gate-level simulation ran the unit
+  tests of two units with zero delay, and none of the whole design.
