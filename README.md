@@ -86,10 +86,11 @@ the row says so. `make formal` runs the SymbiYosys proofs of `dv/formal/`.
 `make synth` synthesizes the whole design at the slow corner, and `make -f
 dv/model/model.mk model-quality` measures image quality with the reference
 model. `make pnr`, which runs outside CI, lays the design out unit by unit
-because it is far past 40,000 cells. It takes `sch_fm_agent`, `sch_ev_mp`,
-`sch_ent_enc`, `sch_regs` and `sch_dec_out`, each through a top of its own in
-`syn/pnr/` that brings its interface ports out flat. The tools behind each
-step and their versions are listed in `tools/README.rst`.
+because it is far past 40,000 cells. It takes nine units (design
+description, section 12.1), each through a top of its own in `syn/pnr/`
+that brings its interface ports out flat, and `make pnr-gls` runs unit tests
+of `sch_regs` and `sch_dec_out` on their routed netlists. The tools behind
+each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
