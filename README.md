@@ -115,8 +115,8 @@ frame.
 | Layout of single units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by six of the nine units laid out; `sch_enc_nbr` and `sch_decide` miss hold by up to 0.105 ns (and `sch_enc_nbr` setup by 0.015 ns), and the proof of `sch_ev_dpcm` gave no answer; five units not laid out | `pnr` |
 | Unit tests on routed netlists, zero delay | pass | 6 of 6 (`sch_regs`, `sch_dec_out`) | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
-| Formal proofs | every proof closes | 14 of 14, 13 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 43 rows of the 24 units in the run (42 killed, 1 proved equivalent); of the 56 rows in all, 44 killed, 2 waived, 1 proved equivalent, 2 survived, 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
+| Formal proofs | every proof closes | 15 of 15, 14 unbounded, one bounded at 12 clocks | `formal` |
+| Mutants killed | every row, at most 2 waived | all 49 rows of the 25 units in the run (48 killed, 1 proved equivalent); of the 60 rows in all, 49 killed, 2 waived, 1 proved equivalent, 1 survived (M044), 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
