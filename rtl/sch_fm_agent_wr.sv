@@ -277,13 +277,11 @@ module sch_fm_agent_wr
 
   // A command that leaves as one burst gives back the slot held for its
   // split, and every write response gives back one more.
-  localparam int SLOT_W = wr.SlotW;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr.slot_limit <= SLOT_W'(OUTSTANDING);
+      wr.slot_limit <= WrSlotW'(OUTSTANDING);
     end else begin
-      wr.slot_limit <= wr.slot_limit + SLOT_W'(load_single) + SLOT_W'(b_done);
+      wr.slot_limit <= wr.slot_limit + WrSlotW'(load_single) + WrSlotW'(b_done);
     end
   end
 

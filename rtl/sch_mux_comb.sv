@@ -7,8 +7,7 @@ module sch_mux_comb
   import sch_mux_pkg::*;
 #(
     parameter int WINDOW_LINES   = 10,
-    parameter int ROWS_IN_FLIGHT = 2,
-    parameter int SLOT_W         = 6
+    parameter int ROWS_IN_FLIGHT = 2
 ) (
     input  logic                                                        clk,
     input  logic                                                        rst_n,
@@ -29,7 +28,7 @@ module sch_mux_comb
     input  sch_mux_cmd_t                                                zero_offer,
     output logic                                                        zero_take,
     input  logic                                                        zero_idle,
-    input  logic          [  SLOT_W-1:0]                                slot_limit,
+    input  logic          [ WrSlotW-1:0]                                slot_limit,
     output logic                                                        cmd_push,
     input  logic                                                        cmd_space,
     output sch_mux_cmd_t                                                cmd,
@@ -333,8 +332,8 @@ module sch_mux_comb
   localparam int ZeroReserve = 2;
   localparam int ZeroRoom = ZeroReserve + 2;
 
-  logic        [   SLOT_W-1:0] slot_used;
-  logic signed [   SLOT_W-1:0] slot_free;
+  logic        [  WrSlotW-1:0] slot_used;
+  logic signed [  WrSlotW-1:0] slot_free;
   logic                        write_push;
   logic                        room_stay;
   logic                        room_after;
@@ -345,8 +344,8 @@ module sch_mux_comb
   assign slot_free = slot_limit - slot_used;
   assign write_push = choose_flush || choose_run || choose_short ||
       (choose_zero && zero_offer.kind == WrZero);
-  assign room_stay = slot_free >= $signed(SLOT_W'(ZeroRoom));
-  assign room_after = slot_free >= $signed(SLOT_W'(ZeroRoom + 2));
+  assign room_stay = slot_free >= $signed(WrSlotW'(ZeroRoom));
+  assign room_after = slot_free >= $signed(WrSlotW'(ZeroRoom + 2));
   assign zero_ready = zero_room && zero_gap == '0 || zero_offer.kind != WrZero;
 
   always_ff @(posedge clk) begin
@@ -354,7 +353,7 @@ module sch_mux_comb
       slot_used <= '0;
       zero_room <= 1'b0;
     end else begin
-      slot_used <= slot_used + (write_push ? SLOT_W'(2) : '0);
+      slot_used <= slot_used + (write_push ? WrSlotW'(2) : '0);
       zero_room <= write_push ? room_after : room_stay;
     end
   end

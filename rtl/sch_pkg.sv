@@ -97,6 +97,7 @@ package sch_pkg;
   localparam int MemDataW = 128;
   localparam int MemStrbW = MemDataW / 8;
   localparam int BurstLenW = 4;
+  localparam int WrSlotW = 6;
   localparam int RdTagW = 5;
 
   // ---------------------------------------------------------------------------

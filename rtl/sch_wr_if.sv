@@ -37,9 +37,7 @@ interface sch_wr_if
   // because the agent may split it at a 4 KB boundary, and the agent gives
   // the second back when the command leaves as a single burst. A WrZero goes
   // only while two slots are free for it, so it never waits for a slot.
-  localparam int SlotW = 6;
-
-  logic [SlotW-1:0] slot_limit;
+  logic        [  WrSlotW-1:0] slot_limit;
 
   modport src(
       output cmd_valid,

@@ -51,7 +51,6 @@ bind sch_mux sch_mux_chk #(
 
 bind sch_mux_comb sch_mux_comb_chk #(
     .ROWS_IN_FLIGHT(ROWS_IN_FLIGHT),
-    .SLOT_W        (SLOT_W),
     .RESERVE       (ZeroReserve)
 ) u_sch_mux_comb_chk (
     .clk            (clk),

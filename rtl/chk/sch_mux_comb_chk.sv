@@ -7,7 +7,6 @@ module sch_mux_comb_chk
   import sch_mux_pkg::*;
 #(
     parameter int ROWS_IN_FLIGHT = 2,
-    parameter int SLOT_W         = 6,
     parameter int RESERVE        = 2
 ) (
     input logic                               clk,
@@ -34,7 +33,7 @@ module sch_mux_comb_chk
     input logic                               beat_last,
     input int unsigned                        rows_open,
     input logic                               row_mark_sent,
-    input logic               [   SLOT_W-1:0] slot_limit
+    input logic               [  WrSlotW-1:0] slot_limit
 );
 
   // bank modes, in the order of the combiner's enum
@@ -139,11 +138,11 @@ module sch_mux_comb_chk
   localparam int Slots = 8;
   localparam int MostCharged = 20;
 
-  logic        [SLOT_W-1:0] charged;
-  logic signed [SLOT_W-1:0] free;
-  logic                     write_push;
-  logic                     limit_valid;
-  logic        [SLOT_W-1:0] limit_before;
+  logic        [WrSlotW-1:0] charged;
+  logic signed [WrSlotW-1:0] free;
+  logic                      write_push;
+  logic                      limit_valid;
+  logic        [WrSlotW-1:0] limit_before;
 
   assign write_push = cmd_push && (cmd_kind == WrData || cmd_kind == WrZero);
   assign free = slot_limit - charged;
@@ -153,7 +152,7 @@ module sch_mux_comb_chk
       charged     <= '0;
       limit_valid <= 1'b0;
     end else begin
-      charged      <= charged + (write_push ? SLOT_W'(2) : '0);
+      charged      <= charged + (write_push ? WrSlotW'(2) : '0);
       limit_valid  <= 1'b1;
       limit_before <= slot_limit;
     end
@@ -162,15 +161,15 @@ module sch_mux_comb_chk
   a_zero_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       cmd_push && cmd_kind == WrZero |-> free >= $signed(
-      SLOT_W'(RESERVE + 2)
+      WrSlotW'(RESERVE + 2)
   ))
   else $error("%m: zero fill sent with %0d write slots free", free);
 
   a_slots_charged :
   assert property (@(posedge clk) disable iff (!rst_n) free <= $signed(
-      SLOT_W'(Slots)
+      WrSlotW'(Slots)
   ) && free >= $signed(
-      SLOT_W'(Slots - MostCharged)
+      WrSlotW'(Slots - MostCharged)
   ))
   else $error("%m: %0d write slots free against the agent's limit", free);
 
@@ -199,7 +198,7 @@ module sch_mux_comb_chk
   // Slots come back, at most a split refund and a response a clock.
   a_limit_rises :
   assert property (@(posedge clk) disable iff (!rst_n)
-      limit_valid |-> SLOT_W'(slot_limit - limit_before) <= SLOT_W'(2))
+      limit_valid |-> WrSlotW'(slot_limit - limit_before) <= WrSlotW'(2))
   else $error("%m: slot limit moved from %0d to %0d", limit_before, slot_limit);
 
 endmodule
