@@ -21,6 +21,7 @@ module sch_fm_agent_pnr
     input  logic        [ MemDataW-1:0] wr_w_data,
     input  logic        [ MemStrbW-1:0] wr_w_strb,
     input  logic                        wr_w_last,
+    output logic        [  WrSlotW-1:0] wr_slot_limit,
 
     // Decoder reads
     input  logic                        rd_cmd_valid,
@@ -114,6 +115,7 @@ module sch_fm_agent_pnr
   assign wr.w_data          = wr_w_data;
   assign wr.w_strb          = wr_w_strb;
   assign wr.w_last          = wr_w_last;
+  assign wr_slot_limit      = wr.slot_limit;
 
   // Decoder reads
   assign rd.cmd_valid       = rd_cmd_valid;
