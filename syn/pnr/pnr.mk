@@ -4,8 +4,8 @@
 
 PNR_SCRIPTS := $(dir $(lastword $(MAKEFILE_LIST)))
 
-PNR_UNITS  ?= sch_fm_agent sch_ev_mp sch_ent_enc sch_regs sch_dec_out sch_ingest sch_enc_nbr \
-  sch_decide sch_ev_dpcm
+PNR_UNITS  ?= sch_regs sch_ingest sch_enc_nbr sch_ev_mp sch_ev_xform sch_ev_bp sch_ev_dpcm \
+  sch_decide sch_ent_enc sch_mux sch_fm_agent sch_dec_parse sch_dec_recon sch_dec_out
 PNR_ROOT   ?= $(BUILD)/pnr
 PNR_SDC    ?= syn/sch_top.sdc
 PNR_CONFIG := $(abspath $(PNR_SCRIPTS)config.mk)
