@@ -169,6 +169,32 @@ foreach corner {slow fast} {
 }
 
 # =============================================================================
+# Clock insertion
+# =============================================================================
+
+# The minimum input delay stands for a register of the same clock tree beyond
+# the port, so it must not exceed the earliest clock at the registers here.
+with_output_to_variable latency_report {
+  report_clock_latency -corner fast -digits 3
+}
+set latencies {}
+foreach {line latency_min latency_max} [regexp -all -inline -line \
+  {^\s+([-0-9.]+)\s+([-0-9.]+) latency$} $latency_report] {
+  lappend latencies $latency_min
+}
+record clock_latency_fast [format %.3f [tcl::mathfunc::min {*}$latencies]]
+
+set sdc_file [open $results/6_final.sdc]
+set input_delays [regexp -all -inline -line {^set_input_delay ([-0-9.]+) .* -min } \
+  [read $sdc_file]]
+close $sdc_file
+set input_mins {}
+foreach {line delay} $input_delays {
+  lappend input_mins $delay
+}
+record input_delay_min [format %.3f [tcl::mathfunc::max {*}$input_mins]]
+
+# =============================================================================
 # Port constraints
 # =============================================================================
 

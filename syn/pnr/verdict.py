@@ -11,7 +11,8 @@ KEYS = (
     "cells", "macros", "fillers", "cell_area_um2", "die_area_um2", "core_area_um2", "nets_routed",
     "nets_unrouted",
     "drc_violations", "supply_faults", "setup_slack_slow", "hold_slack_slow", "setup_slack_fast",
-    "hold_slack_fast", "ports_timed", "ports_open", "ports_constant", "complete",
+    "hold_slack_fast", "clock_latency_fast", "input_delay_min", "ports_timed", "ports_open",
+    "ports_constant", "complete",
 )
 SLACKS = ("setup_slack_slow", "hold_slack_slow", "setup_slack_fast", "hold_slack_fast")
 
@@ -64,6 +65,8 @@ def judge(root, unit):
             problems.append("supply nets not joined")
         if values.get("ports_open", 1) != 0:
             problems.append("ports without both delays")
+        if values.get("input_delay_min", 1.0) > values.get("clock_latency_fast", 0.0):
+            problems.append("minimum input delay past the earliest clock at the fast corner")
         for key in SLACKS:
             if values.get(key, -1.0) < 0.0:
                 problems.append(f"negative {key.replace('_', ' ')}")
@@ -78,7 +81,8 @@ def row(unit, values, equivalence, problems):
     utilisation = 100.0 * values["cell_area_um2"] / values["core_area_um2"]
     return (f"{unit:<14}  {int(values['cells']):>7,}  {values['cell_area_um2'] / 1e6:6.3f}  "
             f"{values['die_area_um2'] / 1e6:6.3f}  {utilisation:4.1f}  {slacks}  "
-            f"{int(values['drc_violations']):>5}  {equivalence:<8}  {verdict}")
+            f"{values['clock_latency_fast']:6.3f}  {int(values['drc_violations']):>5}  "
+            f"{equivalence:<8}  {verdict}")
 
 
 def main():
@@ -91,9 +95,10 @@ def main():
     failed = False
     if args.table:
         print(f"{'Unit':<14}  {'Cells':>7}  {'Area':>6}  {'Die':>6}  {'Util':>4}  {'Setup':>6}  "
-              f"{'Hold':>6}  {'Setup':>6}  {'Hold':>6}  {'DRC':>5}  {'Proof':<8}  Verdict")
+              f"{'Hold':>6}  {'Setup':>6}  {'Hold':>6}  {'Clock':>6}  {'DRC':>5}  {'Proof':<8}  "
+              "Verdict")
         print(f"{'':<14}  {'':>7}  {'mm²':>6}  {'mm²':>6}  {'%':>4}  {'slow':>6}  {'slow':>6}  "
-              f"{'fast':>6}  {'fast':>6}  {'':>5}  {'':<8}")
+              f"{'fast':>6}  {'fast':>6}  {'fast':>6}  {'':>5}  {'':<8}")
     for unit in args.units:
         if not (args.root / unit).is_dir():
             print(f"{unit:<14}  not run")
