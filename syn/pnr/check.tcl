@@ -172,17 +172,25 @@ foreach corner {slow fast} {
 # Clock insertion
 # =============================================================================
 
-# The minimum input delay stands for a register of the same clock tree beyond
-# the port, so it must not exceed the earliest clock at the registers here.
-with_output_to_variable latency_report {
-  report_clock_latency -corner fast -digits 3
+# The minimum input delay stands for a flip-flop of the same clock tree beyond
+# the port, so it must not exceed the earliest clock at the flip-flops here.
+# The SRAM macros are left out, because their data leaves the macro well over
+# a nanosecond after their clock. The earliest arrival over both corners is
+# that of the fast corner.
+set register_clock_min {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set library_cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
+  if {[get_property $library_cell is_memory]} {
+    continue
+  }
+  foreach edge {rise fall} {
+    set arrival [get_property $pin arrival_min_$edge]
+    if {$register_clock_min eq "" || $arrival < $register_clock_min} {
+      set register_clock_min $arrival
+    }
+  }
 }
-set latencies {}
-foreach {line latency_min latency_max} [regexp -all -inline -line \
-  {^\s+([-0-9.]+)\s+([-0-9.]+) latency$} $latency_report] {
-  lappend latencies $latency_min
-}
-record clock_latency_fast [format %.3f [tcl::mathfunc::min {*}$latencies]]
+record clock_latency_fast [format %.3f $register_clock_min]
 
 set sdc_file [open $results/6_final.sdc]
 set input_delays [regexp -all -inline -line {^set_input_delay ([-0-9.]+) .* -min } \
