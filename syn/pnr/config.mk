@@ -54,7 +54,9 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # Timing repair and fill
 # =============================================================================
 
-export HOLD_SLACK_MARGIN  = 0.05
+# The kit needs 0.2 ns of hold margin. A unit whose routing cannot close with
+# it gets the largest margin that closes.
+export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.20)
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT    = 100
 export USE_FILL           = 1
