@@ -68,6 +68,29 @@ pnr_equiv_cmd = (cd -P $(1) && \
   if [ $$status -eq 0 ]; then echo "proved golden_x=$$golden_x" > result.txt; \
   else echo "failed exit=$$status" > result.txt; fi; })
 
+# $(call pnr_equiv_netlist_cmd,DIR,TOP,LIBS)
+# DIR/in holds the synthesized netlist gold.v and the routed netlist net.v,
+# whose registers are again free. The result goes to DIR/result.txt, and only
+# exit 0 counts as proved.
+pnr_equiv_netlist_cmd = (cd -P $(1) && \
+  { libs=""; for lib in $(3); do libs="$$libs$${libs:+, }'$$lib'"; done; \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/gold.v']" \
+    "  - ['in/net.v']" \
+    "verilog_design1_top: '$(2)'" \
+    "verilog_design2_top: '$(2)'" \
+    "liberty_files: [$$libs]" \
+    "mode: replace" \
+    "clock: ['clk']" \
+    "budget_wall_s: 3600" \
+    "threads: $(PNR_THREADS)" \
+    "report_json: report.json" \
+    "log_file: equiv.log" > job.yaml; \
+  status=0; $(EQUIV_TOOL) --config job.yaml > run.log 2>&1 || status=$$?; \
+  if [ $$status -eq 0 ]; then echo "proved" > result.txt; \
+  else echo "failed exit=$$status" > result.txt; fi; })
+
 # =============================================================================
 # Gate-level simulation
 # =============================================================================
