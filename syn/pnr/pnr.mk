@@ -27,6 +27,28 @@ PNR_LEF := $(PNR_KIT)/sg13g2_stdcell/lef/sg13g2_tech.lef
 PNR_SOURCES = $(call list_files,$(DESIGN_LIST))
 
 # =============================================================================
+# Equivalence
+# =============================================================================
+
+# The proof takes two steps, which a large unit needs. The synthesized netlist
+# is proved equal to the RTL, guided by the stages of synthesis, and the routed
+# netlist equal to the synthesized one. Only both together count.
+define pnr_equivalence
+@rm -rf $(PNR_ROOT)/$*/equiv
+@mkdir -p $(PNR_ROOT)/$*/equiv/synth/in $(PNR_ROOT)/$*/equiv/route/in
+@echo "pnr $*: synthesized netlist against the RTL, log in $(PNR_ROOT)/$*/equiv/synth/run.log"
+@$(call pnr_ref_cmd,$*_pnr,$(PNR_ROOT)/$*/equiv/synth/in/ref.v,$(PNR_SLOW_LIBS),\
+  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: reference failed"; exit 1; }
+@cp $(PNR_ROOT)/$*/synth/$*_pnr.v $(PNR_ROOT)/$*/equiv/synth/in/net.v
+@cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/equiv/synth/in/stages
+@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv/synth,$*_pnr,$(PNR_SLOW_LIBS))
+@echo "pnr $*: routed netlist against the synthesized one, log in $(PNR_ROOT)/$*/equiv/route/run.log"
+@cp $(PNR_ROOT)/$*/synth/$*_pnr.v $(PNR_ROOT)/$*/equiv/route/in/gold.v
+@cp $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_ROOT)/$*/equiv/route/in/net.v
+@$(call pnr_equiv_netlist_cmd,$(PNR_ROOT)/$*/equiv/route,$*_pnr,$(PNR_SLOW_LIBS))
+endef
+
+# =============================================================================
 # Layout and checks
 # =============================================================================
 
@@ -47,7 +69,7 @@ pnr-%:
 	  $(PNR_FAST_LIBS) $(PNR_LEF) $(FLOW_HOME)/Makefile; do \
 	  test -f $$file || { echo "missing $$file"; exit 1; }; done
 	@rm -rf $(PNR_ROOT)/$*
-	@mkdir -p $(PNR_ROOT)/$*/synth $(PNR_ROOT)/$*/flow $(PNR_ROOT)/$*/check $(PNR_ROOT)/$*/equiv/in
+	@mkdir -p $(PNR_ROOT)/$*/synth $(PNR_ROOT)/$*/flow $(PNR_ROOT)/$*/check
 
 	@echo "pnr $*: synthesis, log in $(PNR_ROOT)/$*/synth/synth.log"
 	@$(call pnr_synth_cmd,$*_pnr,$(PNR_ROOT)/$*/synth,$(PNR_SDC),$(PNR_SLOW_LIBS),$(PNR_LEF),\
@@ -68,12 +90,7 @@ pnr-%:
 	  $(call pnr_check_cmd,$(PNR_SCRIPTS)check.tcl,$(PNR_ROOT)/$*/check/check.log) || \
 	  { tail -n 20 $(PNR_ROOT)/$*/check/check.log; echo "pnr $*: checks failed to run"; exit 1; }
 
-	@echo "pnr $*: equivalence of the routed netlist, log in $(PNR_ROOT)/$*/equiv/run.log"
-	@$(call pnr_ref_cmd,$*_pnr,$(PNR_ROOT)/$*/equiv/in/ref.v,$(PNR_SLOW_LIBS),\
-	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: reference failed"; exit 1; }
-	@cp $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_ROOT)/$*/equiv/in/net.v
-	@cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/equiv/in/stages
-	@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv,$*_pnr,$(PNR_SLOW_LIBS))
+	$(pnr_equivalence)
 
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
 
@@ -94,14 +111,7 @@ pnr-check-%:
 pnr-equiv-%:
 	@test -f $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v || \
 	  { echo "pnr $*: no layout, run make pnr-$* first"; exit 1; }
-	@rm -rf $(PNR_ROOT)/$*/equiv
-	@mkdir -p $(PNR_ROOT)/$*/equiv/in
-	@echo "pnr $*: equivalence of the routed netlist, log in $(PNR_ROOT)/$*/equiv/run.log"
-	@$(call pnr_ref_cmd,$*_pnr,$(PNR_ROOT)/$*/equiv/in/ref.v,$(PNR_SLOW_LIBS),\
-	  $(PNR_SOURCES) $(PNR_SCRIPTS)$*_pnr.sv) || { echo "pnr $*: reference failed"; exit 1; }
-	@cp $(PNR_ROOT)/$*/flow/results/ihp-sg13g2/$*/base/6_final.v $(PNR_ROOT)/$*/equiv/in/net.v
-	@cp -r $(PNR_ROOT)/$*/synth/stages $(PNR_ROOT)/$*/equiv/in/stages
-	@$(call pnr_equiv_cmd,$(PNR_ROOT)/$*/equiv,$*_pnr,$(PNR_SLOW_LIBS))
+	$(pnr_equivalence)
 	@$(PYTHON) $(PNR_SCRIPTS)verdict.py $(PNR_ROOT) $*
 
 # =============================================================================

@@ -40,13 +40,18 @@ def read_checks(folder):
 
 
 def read_equivalence(folder):
-    try:
-        words = (folder / "equiv" / "result.txt").read_text().split()
-    except OSError:
-        return "not run", ["no equivalence result"]
-    if words and words[0] == "proved":
-        return "proved", []
-    return "failed", ["routed netlist not proved equal to the RTL"]
+    problems = []
+    for step, claim in (("synth", "synthesized netlist not proved equal to the RTL"),
+                        ("route", "routed netlist not proved equal to the synthesized one")):
+        try:
+            words = (folder / "equiv" / step / "result.txt").read_text().split()
+        except OSError:
+            words = ["not run"]
+        if not words or words[0] != "proved":
+            problems.append(claim)
+    if problems:
+        return "failed", problems
+    return "proved", []
 
 
 def judge(root, unit):
