@@ -55,9 +55,13 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # =============================================================================
 
 # The kit needs 0.2 ns of hold margin. A unit whose routing cannot close with
-# it gets the largest margin that closes.
+# it gets the largest margin that closes. In the decision unit, hold cells on
+# the shared end of its loop paths cost setup slack after routing, so its
+# repair keeps more setup margin.
+PNR_SETUP_MARGIN_sch_decide = 0.20
+
 export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.20)
-export SETUP_SLACK_MARGIN = 0.05
+export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0.05)
 export TNS_END_PERCENT    = 100
 export USE_FILL           = 1
 
