@@ -42,48 +42,20 @@ module sch_dec_parse_ctx_store
   // Banks and lookup
   // ===========================================================================
 
-  ctx_t [    Banks-1:0]                bank;
-  logic [    Banks-1:0][SliceColW-1:0] home;
-  logic [    Banks-1:0]                ready;
-  logic [    Banks-1:0]                live;
-  logic [  Columns-1:0]                open;
-  logic [    Banks-1:0]                hit;
-  logic [    Banks-1:0]                write_hit;
-
-  // Pending segment-end write
-  logic                                pend;
-  logic                                pend_last;
-  logic [SliceColW-1:0]                pend_col;
-  logic [    Banks-1:0]                pend_bank;
-  ctx_t                                pend_ctx;
-  logic                                pend_hit;
-
-  // A segment end is taken into its bank one clock late to keep the step
-  // logic off the bank inputs. A lookup of that column in the clock between
-  // is answered from the pending context.
-  always_ff @(posedge clk) begin
-    if (!rst_n || frame_init) begin
-      pend <= 1'b0;
-    end else begin
-      pend <= write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    pend_last <= write_last;
-    pend_col  <= col;
-    pend_bank <= write_hit;
-    pend_ctx  <= write_ctx;
-  end
-
-  assign pend_hit = pend && pend_col == lookup_col;
+  ctx_t [  Banks-1:0]                bank;
+  logic [  Banks-1:0][SliceColW-1:0] home;
+  logic [  Banks-1:0]                ready;
+  logic [  Banks-1:0]                live;
+  logic [Columns-1:0]                open;
+  logic [  Banks-1:0]                hit;
+  logic [  Banks-1:0]                write_hit;
 
   always_comb begin
-    lookup_ctx = pend_hit ? pend_ctx : '0;
+    lookup_ctx = '0;
     for (int b = 0; b < Banks; b++) begin
       hit[b]       = ready[b] && home[b] == lookup_col;
       write_hit[b] = ready[b] && home[b] == col;
-      if (hit[b] && !pend_hit) begin
+      if (hit[b]) begin
         lookup_ctx = lookup_ctx | bank[b];
       end
     end
@@ -126,10 +98,8 @@ module sch_dec_parse_ctx_store
         end
       end
     end
-    // the bank of a pending write is not evicted before it is written
-    eligible = eligible & ~(pend ? pend_bank : '0);
-    need     = active && !(&have);
-    target   = target_col[Targets-1];
+    need   = active && !(&have);
+    target = target_col[Targets-1];
     for (int t = Targets - 1; t >= 0; t--) begin
       if (!have[t]) begin
         target = target_col[t];
@@ -294,12 +264,12 @@ module sch_dec_parse_ctx_store
       live  <= '0;
       open  <= '0;
     end else begin
-      if (pend) begin
-        open[pend_col] <= !pend_last;
+      if (write) begin
+        open[col] <= !write_last;
       end
       for (int b = 0; b < Banks; b++) begin
-        if (pend && pend_bank[b]) begin
-          live[b] <= !pend_last;
+        if (write && write_hit[b]) begin
+          live[b] <= !write_last;
         end
         if (start && victim == BankW'(b)) begin
           ready[b] <= quick;
@@ -317,8 +287,8 @@ module sch_dec_parse_ctx_store
       if (start && victim == BankW'(b)) begin
         home[b] <= target;
       end
-      if (pend && pend_bank[b]) begin
-        bank[b] <= pend_ctx;
+      if (write && write_hit[b]) begin
+        bank[b] <= write_ctx;
       end else if (capture && job_bank == BankW'(b)) begin
         bank[b] <= loaded[Width-1:0];
       end

@@ -67,9 +67,9 @@ module sch_dec_parse_demux
 
   ctx_t                 stored;
   ctx_t                 current;
-  ctx_t                 upcoming;
   ctx_t                 step_next;
   ctx_t                 source;
+  logic [ LinePtrW-1:0] upcoming_base;
 
   logic                 current_loaded;
   logic                 upcoming_loaded;
@@ -82,6 +82,7 @@ module sch_dec_parse_demux
   logic                 source_found;
   logic                 load_current;
   logic                 load_upcoming;
+  logic                 take_upcoming;
   logic                 fire;
   logic                 switching;
   logic                 back_kept;
@@ -93,12 +94,14 @@ module sch_dec_parse_demux
   assign base_row       = source_is_next ? next_slice_row : slice_row;
   assign source_valid   = source_found && (!source_fresh || base_valid);
 
+  // The next segment's context stays in its bank until the switch, and only
+  // the base of a fresh slice is kept, because the window may move it on.
   always_comb begin
     if (source_fresh) begin
       source           = '0;
       source.bits_left = frame.budget;
       source.grant     = frame.fresh_grant;
-      source.base      = base_line;
+      source.base      = upcoming_loaded ? upcoming_base : base_line;
     end else begin
       source = stored;
     end
@@ -108,6 +111,7 @@ module sch_dec_parse_demux
   assign load_current = running && !current_loaded && source_valid;
   assign load_upcoming = running && current_loaded && !upcoming_loaded && next_exists
                       && next_switch && source_valid && !(fire && segment_end);
+  assign take_upcoming = switching && upcoming_loaded;
 
   // With two slices per row the segment after next continues the one that
   // ends, so its lookahead is kept and the load of its context skips the buffer.
@@ -351,13 +355,13 @@ module sch_dec_parse_demux
   );
 
   always_ff @(posedge clk) begin
-    if (load_current) begin
+    if (load_current || take_upcoming) begin
       current <= source;
     end else if (fire) begin
-      current <= (switching && upcoming_loaded) ? upcoming : step_next;
+      current <= step_next;
     end
     if (load_upcoming) begin
-      upcoming <= source;
+      upcoming_base <= base_line;
     end
   end
 

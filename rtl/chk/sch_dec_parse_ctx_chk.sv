@@ -19,6 +19,7 @@ module sch_dec_parse_ctx_chk
     input logic [    SliceColW-1:0]                col,
     input ctx_t                                    step_next,
     input logic                                    load,
+    input logic                                    take,
     input logic                                    source_fresh,
     input logic [    SliceColW-1:0]                source_col,
     input ctx_t                                    source,
@@ -27,8 +28,6 @@ module sch_dec_parse_ctx_chk
     input logic [        BANKS-1:0]                ready,
     input logic [        BANKS-1:0][SliceColW-1:0] home,
     input logic                                    start,
-    input logic [        BANKS-1:0]                pend_bank,
-    input logic                                    pend,
     input logic [$clog2(BANKS)-1:0]                victim,
     input logic                                    capture,
     input logic                                    ram_en,
@@ -46,6 +45,10 @@ module sch_dec_parse_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n) fire && segment_end |-> |write_hit)
   else $error("%m: column %0d ended its segment without a bank", col);
 
+  a_take_found :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !source_fresh |-> |hit)
+  else $error("%m: column %0d lost its bank before its segment started", source_col);
+
   a_one_hit :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit) && $onehot0(write_hit))
   else $error("%m: more than one bank answers a column");
@@ -59,9 +62,10 @@ module sch_dec_parse_ctx_chk
     end
   end
 
-  a_pending_bank_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) start && pend |-> !pend_bank[victim])
-  else $error("%m: bank %0d was taken before its segment-end context was written", victim);
+  a_written_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) start && fire && segment_end
+      |-> !write_hit[victim])
+  else $error("%m: bank %0d was taken in the clock its segment-end context was written", victim);
 
   a_start_after_capture :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !capture && !ram_en)
