@@ -227,7 +227,6 @@ module sch_dec_parse_fetch
   // ===========================================================================
 
   logic                    second_half;
-  logic [    MemDataW-1:0] low_half;
   logic                    line_done;
   logic [       LineW-1:0] line_data;
   logic [   SliceColW-1:0] line_col;
@@ -253,9 +252,8 @@ module sch_dec_parse_fetch
   always_ff @(posedge clk) begin
     if (beat_take) begin
       if (second_half) begin
-        line_data <= {rd.r_data, low_half};
+        line_data <= {rd.r_data, line_data[MemDataW-1:0]};
       end else begin
-        low_half  <= rd.r_data;
         line_data <= {{MemDataW{1'b0}}, rd.r_data};
       end
       line_col <= SliceColW'(rd.r_tag);
