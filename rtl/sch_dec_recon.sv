@@ -179,12 +179,15 @@ module sch_dec_recon
     if (out_load) begin
       pix.tag  <= done_info.tag;
       pix.pix  <= done_pix;
-      rec.tag  <= done_info.tag;
       rec.mode <= done_info.mode;
       rec.qp   <= done_info.qp;
-      rec.pix  <= done_pix;
     end
   end
+
+  // The record pulse reads the block from the output register, which holds it
+  // until the next load.
+  assign rec.tag = pix.tag;
+  assign rec.pix = pix.pix;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the cost drives rate control in the parser only

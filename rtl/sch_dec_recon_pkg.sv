@@ -68,21 +68,34 @@ package sch_dec_recon_pkg;
     rc_fmt_t                          fmt;
   } rc_in_t;
 
+  // A block needs the fields of its own mode only, so the block stage keeps
+  // them in one shared body: the DPCM fields, the transform's Haar outputs
+  // or the finished samples of the other modes.
   typedef struct packed {
-    sch_tag_t                                 tag;
-    sch_mode_e                                mode;
-    logic [QpW-1:0]                           block_qp;
-    logic                                     bp_refused;
-    logic                                     depth10;
-    logic                                     left_edge;
-    logic                                     above;
-    logic [2:0][ShiftW-1:0]                   shift;
     rc_level_t [2:0][BlockPixels-1:0]         level;
     sch_ycc_t [BlockW:0]                      upper;
     logic [NumPredictors-1:0][ChooseErrW-1:0] error;
-    sch_smp_t [2:0][1:0]                      half_pred;
-    rc_haar_t [2:0][1:0][1:0][3:0]            haar;
-    sch_blk_t                                 pix;
+  } rc_pre_dpcm_t;
+
+  typedef struct packed {
+    sch_smp_t [2:0][1:0]           half_pred;
+    rc_haar_t [2:0][1:0][1:0][3:0] haar;
+  } rc_pre_xform_t;
+
+  localparam int RcPreDpcmW = $bits(rc_pre_dpcm_t);
+  localparam int RcPreXformW = $bits(rc_pre_xform_t);
+  localparam int RcPreBodyW = RcPreXformW > RcPreDpcmW ? RcPreXformW : RcPreDpcmW;
+
+  typedef struct packed {
+    sch_tag_t               tag;
+    sch_mode_e              mode;
+    logic [QpW-1:0]         block_qp;
+    logic                   bp_refused;
+    logic                   depth10;
+    logic                   left_edge;
+    logic                   above;
+    logic [2:0][ShiftW-1:0] shift;
+    logic [RcPreBodyW-1:0]  body;
   } rc_pre_t;
 
   typedef struct packed {
@@ -100,16 +113,24 @@ package sch_dec_recon_pkg;
 
   typedef logic signed [DeltaW-1:0] rc_delta_t;
 
-  // Levels are held as their dequantized steps q 2^s, formed on the take.
+  // Levels are held as their dequantized steps q 2^s, formed on the take. A
+  // DPCM block keeps its steps and the line above in the body, and a block of
+  // another mode its finished samples.
   typedef struct packed {
-    rc_info_t                         info;
-    logic                             dpcm;
-    logic                             depth10;
-    logic                             left_edge;
-    logic [2:0]                       pred;
     rc_delta_t [2:0][BlockPixels-1:0] delta;
     sch_ycc_t [BlockW:0]              upper;
-    sch_blk_t                         pix;
+  } rc_blk_dpcm_t;
+
+  localparam int RcBlkDpcmW = $bits(rc_blk_dpcm_t);
+  localparam int RcBlkBodyW = RcBlkDpcmW > $bits(sch_blk_t) ? RcBlkDpcmW : $bits(sch_blk_t);
+
+  typedef struct packed {
+    rc_info_t              info;
+    logic                  dpcm;
+    logic                  depth10;
+    logic                  left_edge;
+    logic [2:0]            pred;
+    logic [RcBlkBodyW-1:0] body;
   } rc_blk_t;
 
   // One column pair of line 1, handed on from line 0 one step later

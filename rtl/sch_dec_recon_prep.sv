@@ -88,6 +88,19 @@ module sch_dec_recon_prep
     endcase
   end
 
+  rc_pre_dpcm_t  dpcm_body;
+  rc_pre_xform_t xform_body;
+
+  always_comb begin
+    dpcm_body.level = level;
+    dpcm_body.error = error;
+    for (int x = 0; x <= BlockW; x++) begin
+      dpcm_body.upper[x] = window[1][WinX0-1+x];
+    end
+    xform_body.half_pred = half_pred;
+    xform_body.haar      = haar;
+  end
+
   always_comb begin
     pre            = '0;
     pre.tag        = blk.tag;
@@ -96,11 +109,6 @@ module sch_dec_recon_prep
     pre.left_edge  = left_edge;
     pre.above      = above;
     pre.shift      = shift;
-    pre.level      = level;
-    pre.error      = error;
-    pre.half_pred  = half_pred;
-    pre.haar       = haar;
-    pre.pix        = pix;
     pre.bp_refused = !SCH_HAS_BP && blk.mode == ModeBp;
     case (blk.mode)
       ModeMid: pre.block_qp = qp_max(depth10);
@@ -108,9 +116,11 @@ module sch_dec_recon_prep
       default: pre.block_qp = blk.qp;
     endcase
 
-    for (int x = 0; x <= BlockW; x++) begin
-      pre.upper[x] = window[1][WinX0-1+x];
-    end
+    case (blk.mode)
+      ModeDpcm:  pre.body = RcPreBodyW'(dpcm_body);
+      ModeXform: pre.body = RcPreBodyW'(xform_body);
+      default:   pre.body = RcPreBodyW'(pix);
+    endcase
   end
 
   // ===========================================================================

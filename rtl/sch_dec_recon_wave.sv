@@ -23,8 +23,16 @@ module sch_dec_recon_wave
   // Transform rebuild and predictor choice
   // ===========================================================================
 
-  rc_blk_t  next_blk;
-  sch_blk_t xform_pix;
+  rc_pre_dpcm_t  pre_dpcm;
+  rc_pre_xform_t pre_xform;
+  sch_blk_t      pre_pix;
+  rc_blk_dpcm_t  next_dpcm;
+  rc_blk_t       next_blk;
+  sch_blk_t      xform_pix;
+
+  assign pre_dpcm  = pre.body[$bits(rc_pre_dpcm_t)-1:0];
+  assign pre_xform = pre.body[$bits(rc_pre_xform_t)-1:0];
+  assign pre_pix   = pre.body[$bits(sch_blk_t)-1:0];
 
   always_comb begin
     xform_pix = '0;
@@ -32,13 +40,13 @@ module sch_dec_recon_wave
       for (int half = 0; half < 2; half++) begin
         for (int line = 0; line < 2; line++) begin
           rc_core4_t x;
-          x = rc_core_inv(pre.haar[comp][half][line]);
+          x = rc_core_inv(pre_xform.haar[comp][half][line]);
           for (int j = 0; j < 4; j++) begin
             xform_pix[BlockW*line+4*half+j] = set_comp(
               xform_pix[BlockW*line+4*half+j],
               comp,
               rc_recon(
-                x[j], pre.half_pred[comp][half], comp, pre.depth10)
+                x[j], pre_xform.half_pred[comp][half], comp, pre.depth10)
             );
           end
         end
@@ -55,16 +63,20 @@ module sch_dec_recon_wave
     next_blk.dpcm            = pre.mode == ModeDpcm;
     next_blk.depth10         = pre.depth10;
     next_blk.left_edge       = pre.left_edge;
-    next_blk.pred            = pre.above ? pick_predictor(pre.error) : 3'd1;
+    next_blk.pred            = pre.above ? pick_predictor(pre_dpcm.error) : 3'd1;
     for (int comp = 0; comp < 3; comp++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        next_blk.delta[comp][i] = dpcm_delta(pre.level[comp][i], pre.shift[comp]);
+        next_dpcm.delta[comp][i] = dpcm_delta(pre_dpcm.level[comp][i], pre.shift[comp]);
       end
     end
     for (int x = 0; x <= BlockW; x++) begin
-      next_blk.upper[x] = pre.above ? pre.upper[x] : ycc_midpoint(pre.depth10);
+      next_dpcm.upper[x] = pre.above ? pre_dpcm.upper[x] : ycc_midpoint(pre.depth10);
     end
-    next_blk.pix = pre.mode == ModeXform ? xform_pix : pre.pix;
+    case (pre.mode)
+      ModeDpcm:  next_blk.body = RcBlkBodyW'(next_dpcm);
+      ModeXform: next_blk.body = RcBlkBodyW'(xform_pix);
+      default:   next_blk.body = RcBlkBodyW'(pre_pix);
+    endcase
   end
 
   // ===========================================================================
@@ -109,9 +121,14 @@ module sch_dec_recon_wave
   // Line 0
   // ===========================================================================
 
-  sch_ycc_t       l0_left;
-  sch_ycc_t [1:0] l0_out;
-  logic           l0_first;
+  rc_blk_dpcm_t       l0_dpcm;
+  sch_blk_t           l0_pix;
+  sch_ycc_t           l0_left;
+  sch_ycc_t     [1:0] l0_out;
+  logic               l0_first;
+
+  assign l0_dpcm  = l0.body[$bits(rc_blk_dpcm_t)-1:0];
+  assign l0_pix   = l0.body[$bits(sch_blk_t)-1:0];
 
   assign l0_first = l0.left_edge && l0_pair == '0;
 
@@ -121,21 +138,21 @@ module sch_dec_recon_wave
       sch_smp_t a, b, c, r0, r1;
       int unsigned x;
       x = 2 * int'(l0_pair);
-      b = get_comp(l0.upper[x+1], comp);
-      c = get_comp(l0.upper[x], comp);
+      b = get_comp(l0_dpcm.upper[x+1], comp);
+      c = get_comp(l0_dpcm.upper[x], comp);
       a = get_comp(l0_left, comp);
       if (l0_first) begin
         a = b;
         c = b;
       end
-      r0 = dpcm_sample(l0.pred, a, b, c, l0.delta[comp][x], comp, l0.depth10);
+      r0 = dpcm_sample(l0.pred, a, b, c, l0_dpcm.delta[comp][x], comp, l0.depth10);
 
-      b = get_comp(l0.upper[x+2], comp);
-      c = get_comp(l0.upper[x+1], comp);
-      r1 = dpcm_sample(l0.pred, r0, b, c, l0.delta[comp][x+1], comp, l0.depth10);
+      b = get_comp(l0_dpcm.upper[x+2], comp);
+      c = get_comp(l0_dpcm.upper[x+1], comp);
+      r1 = dpcm_sample(l0.pred, r0, b, c, l0_dpcm.delta[comp][x+1], comp, l0.depth10);
 
-      l0_out[0] = set_comp(l0_out[0], comp, l0.dpcm ? r0 : get_comp(l0.pix[x], comp));
-      l0_out[1] = set_comp(l0_out[1], comp, l0.dpcm ? r1 : get_comp(l0.pix[x+1], comp));
+      l0_out[0] = set_comp(l0_out[0], comp, l0.dpcm ? r0 : get_comp(l0_pix[x], comp));
+      l0_out[1] = set_comp(l0_out[1], comp, l0.dpcm ? r1 : get_comp(l0_pix[x+1], comp));
     end
   end
 
@@ -152,10 +169,12 @@ module sch_dec_recon_wave
       l1.depth10         <= l0.depth10;
       l1.left_edge       <= l0.left_edge;
       l1.pred            <= l0.pred;
-      l1.own             <= {l0.pix[BlockW+2*l0_pair+1], l0.pix[BlockW+2*l0_pair]};
+      l1.own             <= {l0_pix[BlockW+2*l0_pair+1], l0_pix[BlockW+2*l0_pair]};
       l1.upper           <= l0_out;
       for (int comp = 0; comp < 3; comp++) begin
-        l1.delta[comp] <= {l0.delta[comp][BlockW+2*l0_pair+1], l0.delta[comp][BlockW+2*l0_pair]};
+        l1.delta[comp] <= {
+          l0_dpcm.delta[comp][BlockW+2*l0_pair+1], l0_dpcm.delta[comp][BlockW+2*l0_pair]
+        };
       end
     end
   end

@@ -41,8 +41,11 @@ module sch_dec_recon_wave_chk
     return SmpW'(sum);
   endfunction
 
+  rc_blk_dpcm_t l0_dpcm;
   sch_ycc_t [1:0] l0_expect;
   sch_ycc_t [1:0] l1_expect;
+
+  assign l0_dpcm = l0.body[$bits(rc_blk_dpcm_t)-1:0];
 
   always_comb begin
     l0_expect = '0;
@@ -51,15 +54,16 @@ module sch_dec_recon_wave_chk
       int unsigned x;
       x = 2 * int'(l0_pair);
       a = get_comp(l0_left, comp);
-      b = get_comp(l0.upper[x+1], comp);
-      c = get_comp(l0.upper[x], comp);
+      b = get_comp(l0_dpcm.upper[x+1], comp);
+      c = get_comp(l0_dpcm.upper[x], comp);
       if (l0.left_edge && l0_pair == '0) begin
         a = b;
         c = b;
       end
-      r0 = reference(l0.pred, a, b, c, l0.delta[comp][x], comp, l0.depth10);
-      r1 = reference(l0.pred, r0, get_comp(l0.upper[x+2], comp), b, l0.delta[comp][x+1], comp,
-                     l0.depth10);
+      r0 = reference(l0.pred, a, b, c, l0_dpcm.delta[comp][x], comp, l0.depth10);
+      c = b;
+      b = get_comp(l0_dpcm.upper[x+2], comp);
+      r1 = reference(l0.pred, r0, b, c, l0_dpcm.delta[comp][x+1], comp, l0.depth10);
       l0_expect[0] = set_comp(l0_expect[0], comp, r0);
       l0_expect[1] = set_comp(l0_expect[1], comp, r1);
     end
