@@ -610,20 +610,22 @@ instead of a shift and an add. A short substream reads zeros past its fill,
 so the step still completes. Group values are decoded a clock after their
 step, off the step loop, and the block is pushed a clock after its step 3.
 
-The demux keeps the running context and the next segment's context in
-registers. Between its segments a slice column's context (613 bits) is kept
-in the context store, which has three banks of one context in flops and one
-512x64 SRAM behind them, as the mux does (section 7.2). A bank holds a
-context, its slice column and ready and changed flags. The store keeps the
-running column, the next column and the one after it in banks. The running
-or next context is loaded only from the bank of its column, and waits while
-the column has none. This holds for the first segment of a slice as well,
-whose context is fresh, because the bank takes the context at the end of the
-segment. At a segment end the updated context waits one clock in a register
-and is then written to the running column's bank, which is marked changed
-unless the slice ends. The register keeps the step logic away from the bank
-inputs. In the clock between, a lookup of that column is answered from the
-register, and no job may take the bank.
+The demux keeps the running context in a register. Between its segments a
+slice column's context (613 bits) is kept in the context store, which has
+three banks of one context in flops and one 512x64 SRAM behind them, as the
+mux does (section 7.2). A bank holds a context, its slice column and ready
+and changed flags. The store keeps the running column, the next column and
+the one after it in banks. The running context is loaded only from the bank
+of its column, and waits while the column has none. This holds for the first
+segment of a slice as well, whose context is fresh, because the bank takes
+the context at the end of the segment. The next segment's context is looked
+up ahead of the switch to start its lookahead, but it stays in its bank, and
+the switch loads it from there into the running register. A bank of the next
+column is never taken by a job. Only the line base of a fresh slice is kept
+from the early lookup, because the window of its column can move on before
+the switch. At a segment end the updated context is written to the running
+column's bank in the same clock, and the bank is marked changed unless the
+slice ends.
 
 When one of the three columns has no bank, a job takes the bank of another
 column. It writes that bank back to the SRAM if it changed, then reads the
@@ -651,19 +653,19 @@ stays in its register and the next segment goes on from it.
 
 With four or more slices per row a slice switch runs as follows at full
 rate. The last step of column ``c`` fires in clock ``T``, and the bank of
-``c`` takes the updated context at the end of ``T + 1``. In ``T + 1`` the
+``c`` takes the updated context at the end of ``T``. In ``T + 1`` the
 running column is ``c + 1``, and column ``c + 2`` already sits in a bank, so
-the next context and its lookahead load in ``T + 1``, as with contexts in
-flops. Column ``c + 3`` has no bank, so a job starts in ``T + 2`` on the bank
+the lookahead of the next segment loads in ``T + 1``, as with contexts in
+flops. Column ``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank
 of ``c``, which is the only bank that is not held, and the bank answers from
-``T + 24``. A full slice is at least 64 pixels wide, so its segment takes
+``T + 23``. A full slice is at least 64 pixels wide, so its segment takes
 at least 32 clocks, the next switch comes no earlier than ``T + 32``, and
 column ``c + 3`` is needed from ``T + 33`` on.
 
 The last slice of a row can be one block wide, and its segment then takes
 four clocks. The job that starts in it runs on into the segment of column 0,
-so the next context is found 19 clocks into the segment of column 0 and
-9 clocks into the segment of column 1. The third job is on time again. The
+so the next context is found about 18 clocks into the segment of column 0
+and 8 clocks into the segment of column 1. The third job is on time again. The
 lookahead still fills before each switch, and a frame of five slices per row
 with an 8-pixel last slice parses at 4.00 clocks per block
 (``make run-dec_parse_sliver_rate``).
@@ -738,12 +740,12 @@ Stage               Holds                                Work
 ==================  ===================================  ==================================
 Input               Parsed block with the bit depth,     Waits for the window to align
                     rate and frame width of its frame
-Block stage         Levels, row above around the block,  Dequantization and inverse Haar,
-                    predictor errors, Haar outputs,      block-prediction reference and
-                    samples of midpoint, two-color and   residual, DPCM predictor errors
-                    block prediction                     on Y
-Wavefront line 0    Block record and its step            Inverse core transform, rounding,
-                                                         predictor choice and DPCM steps
+Block stage         The fields of the block's mode:      Dequantization and inverse Haar,
+                    levels, line above and predictor     block-prediction reference and
+                    errors (DPCM), Haar outputs          residual, DPCM predictor errors
+                    (transform) or samples (others)      on Y
+Wavefront line 0    Block record and its step, with      Inverse core transform, rounding,
+                    DPCM steps or finished samples       predictor choice and DPCM steps
                                                          on the load, then line 0 two
                                                          columns a step
 Wavefront line 1    One column pair from line 0          Line 1 one step behind line 0
@@ -872,6 +874,72 @@ The output writes each block as two ring words
 and reads the ring in raster order, reads taking the port first. It holds the
 first block row of a frame until the whole row is in, so that its two lines
 leave at one beat per clock.
+
+8.9 Storage
+-----------
+
+The stores of the parser and of reconstruction are listed with their bits and
+the entries they read and write in a clock. A store is placed behind
+``sch_ram_sp`` when it reads or writes at most one entry a clock and holds
+4,096 bits or more, the size at which the RAM wrapper turns to macros. Every
+other store is kept in flops. The stores of the parser are given in the
+following table.
+
+========================  =========================  ============================  ==============================
+Store                     Bits                       Access per clock              Placed in
+========================  =========================  ============================  ==============================
+Read buffer               131,072 (512 x 256)        One line written or read      Four 512x64 macros
+Context store             32,768 (512 x 64)          One word written or read      One 512x64 macro
+                                                     by the job
+k context                 12,288 (256 x 48)          One word written or read,     One 256x48 macro
+                                                     never both
+Fetch column state        3,264 (32 x 102)           Five columns read, three      Flops, because of the ports
+                                                     updated
+Context banks             1,839 (3 x 613)            A lookup reads any bank, a    Flops, because a whole context
+                                                     segment end and the job       loads in one clock
+                                                     write one each
+Running context           613                        Read and written whole        Flops
+                                                     every step
+Lookahead buffers         1,596 (2 x 798)            Front shifted, one line       Flops
+                                                     placed in either
+Parsed step record        525                        Written whole every step      Flops
+Block assembly            944                        A quarter of the levels       Flops
+                                                     written every step
+Block queue               2,112 (2 x 1,056)          One block in, one out         Flops, under 4,096 bits
+QP ring                   1,280 (32 x 8 x 5)         One entry read, one written   Flops, under 4,096 bits
+                                                     per block
+Fullness and count        640 (32 x 20)              One column read and written   Flops, under 4,096 bits
+                                                     per block
+Landing and held line     512 (2 x 256)              One line each                 Flops
+========================  =========================  ============================  ==============================
+
+The stores of reconstruction are given in the following table.
+
+========================  =========================  ============================  ==============================
+Store                     Bits                       Access per clock              Placed in
+========================  =========================  ============================  ==============================
+Line store                131,072 (512 x 256)        One line written or read      Four 512x64 macros
+Window                    2,560 (5 x 512)            Every sample read, one        Flops, because of the ports
+                                                     column shifted in
+Column queue              1,536 (3 x 512)            One line written, one column  Flops, under 4,096 bits
+                                                     read
+Input stage               928                        One block loaded whole        Flops
+Block stage               2,225                      One block loaded whole        Flops
+Wavefront line 0          986                        One block loaded, one column  Flops
+                                                     pair read every step
+Wavefront line 1          324                        One column pair loaded        Flops
+                                                     every step
+Finished lines            512 (2 x 256)              One column pair written in    Flops
+                                                     each every step
+Output register           627                        One block loaded whole        Flops
+========================  =========================  ============================  ==============================
+
+The remaining flops are pipeline stages that move a whole block or context in
+one clock, and arrays whose reads reach more than one entry a clock. The
+block stage and line 0 hold only the fields of the block's own mode in one
+shared body (section 8.5), the ``rec`` outputs read the ``pix`` output
+register, and the next segment's context stays in its bank until the switch
+(section 8.3).
 
 9 Ordering Interlock
 ====================
