@@ -31,6 +31,8 @@ module sch_ev_bp
   localparam int WindowCols = Offsets + BlockW - 1;
   localparam int PhaseCols = OffsetsPerPhase + BlockW - 1;
   localparam int HeaderBits = 7;
+  localparam int Slots = 2;
+  localparam int SlotCountW = 2;
 
   // sums of absolute differences, 8 columns of one line and then the block
   localparam int DiffW = CW;
@@ -90,13 +92,21 @@ module sch_ev_bp
   endfunction
 
   // ===========================================================================
-  // Pipeline control
+  // Output ready
   // ===========================================================================
 
-  // Every stage moves only when the output register is free, so a stall
-  // holds the whole pipeline in place. The skid register takes a block
-  // whenever it is empty, so that a stall or a search in progress does not
-  // hold the neighbourhood store's fork.
+  logic advance;
+
+  assign advance = !cand.valid || cand.ready;
+
+  // ===========================================================================
+  // Block slots
+  // ===========================================================================
+
+  // Each block is stored once, in one of two slots, from its take until the
+  // quantizer has read its source pixels. The search, the reference mux and
+  // the quantizer read the slot in place. Blocks go through every step in the
+  // order taken, so four counters modulo four name the slots.
   typedef struct packed {
     sch_blk_t       pix;
     window_t        above;
@@ -105,102 +115,95 @@ module sch_ev_bp
     logic [QpW-1:0] qp;
     sch_kctx_t      k;
     logic           depth10;
-  } entry_t;
+  } slot_t;
 
-  logic                advance;
-  logic                in_valid;
-  logic   [PhaseW-1:0] phase;
-  logic                last_phase;
-  logic                in_slot;
-  logic                in_load;
-  logic                in_fill;
-  entry_t              entry_in;
-  entry_t              entry_out;
-  logic                entry_valid;
-
-  assign advance    = !cand.valid || cand.ready;
-  assign last_phase = phase == PhaseW'(Phases - 1);
-  assign in_slot    = !in_valid || last_phase;
-  assign in_load    = advance && in_slot;
-  assign in_fill    = in_load && entry_valid;
+  slot_t                  slot_in;
+  slot_t [     Slots-1:0] slots;
+  logic  [SlotCountW-1:0] take_count;
+  logic  [SlotCountW-1:0] search_count;
+  logic  [SlotCountW-1:0] admit_count;
+  logic  [SlotCountW-1:0] free_count;
+  logic  [SlotCountW-1:0] held;
+  logic                   take;
+  logic                   admit;
+  logic                   release_slot;
+  logic                   write_slot;
+  logic                   in_slot;
+  logic                   ref_slot;
+  logic                   sel_slot;
 
   always_comb begin
-    entry_in.pix         = nbr.pix;
-    entry_in.above_valid = nbr.above_valid;
-    entry_in.tag         = nbr.tag;
-    entry_in.qp          = nbr.qp;
-    entry_in.k           = nbr.k;
-    entry_in.depth10     = SCH_HAS_10BIT && cfg.fmt.depth10;
+    slot_in.pix         = nbr.pix;
+    slot_in.above_valid = nbr.above_valid;
+    slot_in.tag         = nbr.tag;
+    slot_in.qp          = nbr.qp;
+    slot_in.k           = nbr.k;
+    slot_in.depth10     = SCH_HAS_10BIT && cfg.fmt.depth10;
     for (int line = 0; line < Lines; line++) begin
-      entry_in.above[line] = nbr.above[line][WindowCols-1:0];
+      slot_in.above[line] = nbr.above[line][WindowCols-1:0];
     end
   end
 
-  sch_skid #(
-      .WIDTH($bits(entry_t))
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (nbr.valid),
-      .in_ready (nbr.ready),
-      .in_data  (entry_in),
-      .out_valid(entry_valid),
-      .out_ready(in_load),
-      .out_data (entry_out)
-  );
+  assign write_slot = take_count[0];
+  assign in_slot    = search_count[0];
+  assign ref_slot   = admit_count[0];
+  assign sel_slot   = free_count[0];
 
-  // ===========================================================================
-  // Input register
-  // ===========================================================================
-
-  // The block stays four clocks while one phase of eight offsets is searched
-  // per clock. The window rotates by eight columns a phase, so that every
-  // phase reads its columns from the same flops and no phase mux sits in
-  // front of the adder trees.
-  sch_blk_t            in_pix;
-  window_t             in_above;
-  logic                in_above_valid;
-  sch_tag_t            in_tag;
-  logic      [QpW-1:0] in_qp;
-  sch_kctx_t           in_k;
-  logic                in_depth10;
+  // A full slot is offered again in the clock its block leaves, because the
+  // quantizer reads the source pixels before the edge that overwrites them.
+  assign held       = take_count - free_count;
+  assign nbr.ready  = rst_n && (held != SlotCountW'(Slots) || release_slot);
+  assign take       = nbr.valid && nbr.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      in_valid <= 1'b0;
-      phase    <= '0;
-    end else if (advance) begin
-      if (in_slot) begin
-        in_valid <= entry_valid;
-        phase    <= '0;
-      end else begin
-        phase <= phase + 1'b1;
-      end
+      take_count <= '0;
+      free_count <= '0;
+    end else begin
+      if (take) take_count <= take_count + 1'b1;
+      if (release_slot) free_count <= free_count + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_fill) begin
-      in_pix         <= entry_out.pix;
-      in_above_valid <= entry_out.above_valid;
-      in_tag         <= entry_out.tag;
-      in_qp          <= entry_out.qp;
-      in_k           <= entry_out.k;
-      in_depth10     <= entry_out.depth10;
+    if (take) begin
+      slots[write_slot] <= slot_in;
     end
   end
 
+  // ===========================================================================
+  // Search input
+  // ===========================================================================
+
+  // The search takes the oldest unsearched block and spends four clocks on
+  // it, one phase of eight offsets a clock. It never waits for the candidate,
+  // because each slot keeps its own lowest key.
+  logic                     in_valid;
+  logic                     in_fill;
+  logic     [   PhaseW-1:0] phase;
+  logic                     last_phase;
+  sch_blk_t                 in_pix;
+  window_t                  in_above;
+  logic                     in_above_valid;
+  logic     [BlockColW-1:0] in_col;
+  logic     [BlockColW-1:0] in_blocks;
+
+  assign in_valid       = search_count != take_count;
+  assign last_phase     = phase == PhaseW'(Phases - 1);
+  assign in_fill        = in_valid && phase == '0;
+  assign in_pix         = slots[in_slot].pix;
+  assign in_above       = slots[in_slot].above;
+  assign in_above_valid = slots[in_slot].above_valid;
+  assign in_col         = slots[in_slot].tag.col;
+  assign in_blocks      = slots[in_slot].tag.slice_blocks;
+
   always_ff @(posedge clk) begin
-    if (in_fill) begin
-      for (int line = 0; line < Lines; line++) begin
-        in_above[line] <= entry_out.above[line];
-      end
-    end else if (advance && in_valid && !last_phase) begin
-      for (int line = 0; line < Lines; line++) begin
-        for (int col = 0; col < WindowCols; col++) begin
-          in_above[line][col] <= in_above[line][(col+OffsetsPerPhase)%WindowCols];
-        end
-      end
+    if (!rst_n) begin
+      phase        <= '0;
+      search_count <= '0;
+    end else if (in_valid) begin
+      phase <= last_phase ? '0 : phase + 1'b1;
+      if (last_phase) search_count <= search_count + 1'b1;
     end
   end
 
@@ -208,8 +211,7 @@ module sch_ev_bp
   // Offsets of the phase
   // ===========================================================================
 
-  logic [OffsetW-1:0] phase_rank [OffsetsPerPhase];
-  logic               phase_legal[OffsetsPerPhase];
+  logic phase_legal[OffsetsPerPhase];
 
   // An offset is legal when its eight columns lie inside the slice. Only the
   // two blocks on each side of the block matter, because |o| is at most 16.
@@ -217,15 +219,12 @@ module sch_ev_bp
     logic [BlockColW-1:0] blocks_right;
     int                   room_left;
     int                   room_right;
-    blocks_right = in_tag.slice_blocks - in_tag.col - 1'b1;
-    room_left    = (in_tag.col >= BlockColW'(2)) ? 2 * BlockW : BlockW * int'(in_tag.col);
+    blocks_right = in_blocks - in_col - 1'b1;
+    room_left    = (in_col >= BlockColW'(2)) ? 2 * BlockW : BlockW * int'(in_col);
     room_right   = (blocks_right >= BlockColW'(2)) ? 2 * BlockW : BlockW * int'(blocks_right);
     for (int m = 0; m < OffsetsPerPhase; m++) begin
-      int index;
       int offset;
-      index = OffsetsPerPhase * int'(phase) + m;
-      offset = index - Offsets / 2;
-      phase_rank[m] = rank_of(index);
+      offset = OffsetsPerPhase * int'(phase) + m - Offsets / 2;
       phase_legal[m] = offset >= -room_left && offset <= room_right &&
           (in_above_valid || offset == 0);
     end
@@ -240,7 +239,9 @@ module sch_ev_bp
 
   always_comb begin
     for (int line = 0; line < Lines; line++) begin
-      phase_cols[line] = in_above[line][PhaseCols-1:0];
+      for (int col = 0; col < PhaseCols; col++) begin
+        phase_cols[line][col] = in_above[line][OffsetsPerPhase*int'(phase)+col];
+      end
     end
   end
 
@@ -260,28 +261,26 @@ module sch_ev_bp
   end
 
   logic                s1_valid;
+  logic                s1_slot;
   logic [  PhaseW-1:0] s1_phase;
   logic [LineSadW-1:0] s1_line_sad[OffsetsPerPhase] [Lines][Comps];
-  logic [ OffsetW-1:0] s1_rank    [OffsetsPerPhase];
   logic                s1_legal   [OffsetsPerPhase];
   logic                s1_zero;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       s1_valid <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && in_valid) begin
-      s1_phase    <= phase;
-      s1_line_sad <= line_sad_next;
-      s1_rank     <= phase_rank;
-      s1_legal    <= phase_legal;
-      s1_zero     <= !in_above_valid;
-    end
+    s1_slot     <= in_slot;
+    s1_phase    <= phase;
+    s1_line_sad <= line_sad_next;
+    s1_legal    <= phase_legal;
+    s1_zero     <= !in_above_valid;
   end
 
   // ===========================================================================
@@ -295,7 +294,9 @@ module sch_ev_bp
   always_comb begin
     for (int m = 0; m < OffsetsPerPhase; m++) begin
       logic [SadW-1:0] sad;
-      sad = '0;
+      logic [OffsetW-1:0] rank;
+      sad  = '0;
+      rank = rank_of(OffsetsPerPhase * int'(s1_phase) + m);
       for (int line = 0; line < Lines; line++) begin
         for (int comp = 0; comp < Comps; comp++) begin
           sad = sad + SadW'(s1_line_sad[m][line][comp]);
@@ -304,30 +305,30 @@ module sch_ev_bp
       if (!s1_legal[m]) begin
         key_next[m] = '1;
       end else if (s1_zero) begin
-        key_next[m] = {SadW'(0), s1_rank[m]};
+        key_next[m] = {SadW'(0), rank};
       end else begin
-        key_next[m] = {sad, s1_rank[m]};
+        key_next[m] = {sad, rank};
       end
     end
   end
 
   logic              s2_valid;
+  logic              s2_slot;
   logic [PhaseW-1:0] s2_phase;
   key_t              s2_key   [OffsetsPerPhase];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       s2_valid <= s1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && s1_valid) begin
-      s2_phase <= s1_phase;
-      s2_key   <= key_next;
-    end
+    s2_slot  <= s1_slot;
+    s2_phase <= s1_phase;
+    s2_key   <= key_next;
   end
 
   // ===========================================================================
@@ -336,9 +337,9 @@ module sch_ev_bp
 
   // Illegal offsets carry the all-ones key, which no legal sum reaches.
   // Offset 0 is always legal, so the block's lowest key is a legal one.
-  key_t phase_best;
-  key_t best_key;
-  logic best_done;
+  key_t             phase_best;
+  key_t [Slots-1:0] slot_key;
+  logic [Slots-1:0] slot_searched;
 
   always_comb begin
     key_t pair[4];
@@ -352,50 +353,23 @@ module sch_ev_bp
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      best_done <= 1'b0;
-    end else if (advance) begin
-      best_done <= s2_valid && s2_phase == PhaseW'(Phases - 1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && s2_valid) begin
+    if (s2_valid) begin
       if (s2_phase == '0) begin
-        best_key <= phase_best;
+        slot_key[s2_slot] <= phase_best;
       end else begin
-        best_key <= lower(best_key, phase_best);
+        slot_key[s2_slot] <= lower(slot_key[s2_slot], phase_best);
       end
     end
   end
 
-  // ===========================================================================
-  // Hold register
-  // ===========================================================================
-
-  // The next block enters the input register before the search ends, so the
-  // block and its window wait here until the offset is known.
-  sch_blk_t            hold_pix;
-  window_t             hold_above;
-  logic                hold_above_valid;
-  sch_tag_t            hold_tag;
-  logic      [QpW-1:0] hold_qp;
-  sch_kctx_t           hold_k;
-  logic                hold_depth10;
-
+  // A slot is searched again only after its block has left, so the flag is
+  // never set and cleared in the same clock.
   always_ff @(posedge clk) begin
-    if (advance && in_valid && last_phase) begin
-      hold_pix <= in_pix;
-      for (int line = 0; line < Lines; line++) begin
-        for (int col = 0; col < WindowCols; col++) begin
-          hold_above[line][col] <= in_above[line][(col+WindowCols-(Phases-1)*OffsetsPerPhase)%WindowCols];
-        end
-      end
-      hold_above_valid <= in_above_valid;
-      hold_tag         <= in_tag;
-      hold_qp          <= in_qp;
-      hold_k           <= in_k;
-      hold_depth10     <= in_depth10;
+    if (!rst_n) begin
+      slot_searched <= '0;
+    end else begin
+      if (s2_valid && s2_phase == PhaseW'(Phases - 1)) slot_searched[s2_slot] <= 1'b1;
+      if (admit) slot_searched[ref_slot] <= 1'b0;
     end
   end
 
@@ -403,63 +377,83 @@ module sch_ev_bp
   // Reference stage
   // ===========================================================================
 
-  // The residual against the chosen reference is registered before the
-  // quantizer, because the window mux behind the search result leaves no
-  // time for the quantizer in the same clock.
+  // The quantizer stages hold one block at a time, and a block is admitted
+  // as the one before moves into the output register. Each stage therefore
+  // keeps its values until the output register has taken them, and later
+  // stages read them in place instead of copying them along.
+  logic                     best_done;
+  key_t                     best_key;
+  sch_blk_t                 ref_pix;
+  window_t                  ref_above;
+  logic                     ref_above_valid;
+  logic       [    QpW-1:0] ref_qp;
+  logic                     ref_depth10;
   logic       [OffsetW-1:0] best_index;
   residuals_t               residual_next;
   shifts_t                  shift_now;
+  logic                     sel_valid;
+  logic                     q1_valid;
+  logic                     q2_valid;
+  logic                     q3_valid;
 
+  assign best_done = slot_searched[ref_slot];
+  assign best_key = slot_key[ref_slot];
   assign best_index = index_of(best_key[OffsetW-1:0]);
 
-  // a decoder predicts row 0 from the midpoints, so the candidate does too
+  assign ref_pix = slots[ref_slot].pix;
+  assign ref_above = slots[ref_slot].above;
+  assign ref_above_valid = slots[ref_slot].above_valid;
+  assign ref_qp = slots[ref_slot].qp;
+  assign ref_depth10 = slots[ref_slot].depth10;
+
+  assign admit = best_done && !sel_valid && !q1_valid && !q2_valid && (!q3_valid || advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admit_count <= '0;
+    end else if (admit) begin
+      admit_count <= admit_count + 1'b1;
+    end
+  end
+
+  // The residual against the chosen reference is registered before the
+  // quantizer, because the window mux behind the search result leaves no
+  // time for the quantizer in the same clock. A decoder predicts row 0 from
+  // the midpoints, so the candidate does too.
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
       for (int comp = 0; comp < Comps; comp++) begin
         sch_smp_t value;
-        value = hold_above_valid ? get_comp(hold_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
-            comp_mid(comp, hold_depth10);
-        residual_next[comp][i] = get_comp(hold_pix[i], comp) - value;
+        value = ref_above_valid ? get_comp(ref_above[i/BlockW][int'(best_index)+i%BlockW], comp) :
+            comp_mid(comp, ref_depth10);
+        residual_next[comp][i] = get_comp(ref_pix[i], comp) - value;
       end
     end
   end
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
-      shift_now[comp] = shift_of(comp, hold_qp);
+      shift_now[comp] = shift_of(comp, ref_qp);
     end
   end
 
-  logic                     sel_valid;
-  sch_blk_t                 sel_pix;
   residuals_t               sel_residual;
-  logic                     sel_offered;
   logic       [OffsetW-1:0] sel_index;
-  sch_tag_t                 sel_tag;
-  logic       [    QpW-1:0] sel_qp;
   shifts_t                  sel_shift;
-  sch_kctx_t                sel_k;
-  logic                     sel_depth10;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_valid <= 1'b0;
-    end else if (advance) begin
-      sel_valid <= best_done;
+    end else begin
+      sel_valid <= admit;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && best_done) begin
-      sel_pix      <= hold_pix;
+    if (admit) begin
       sel_residual <= residual_next;
-      sel_offered  <= hold_above_valid;
       sel_index    <= best_index;
-      sel_tag      <= hold_tag;
-      sel_qp       <= hold_qp;
       sel_shift    <= shift_now;
-      sel_k        <= hold_k;
-      sel_depth10  <= hold_depth10;
     end
   end
 
@@ -470,10 +464,16 @@ module sch_ev_bp
   // The reconstruction is taken from the quantizer remainder here, as
   // clamp(source - remainder), and its error as the source minus that, so
   // that the squares of the distortion stage do not wait behind a
-  // subtraction.
+  // subtraction. The block's slot is freed at the end of this clock.
+  sch_blk_t sel_pix;
+  logic     sel_depth10;
   levels_t  level_next;
   errors_t  error_next;
   sch_blk_t recon_next;
+
+  assign release_slot = sel_valid;
+  assign sel_pix      = slots[sel_slot].pix;
+  assign sel_depth10  = slots[sel_slot].depth10;
 
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
@@ -506,35 +506,32 @@ module sch_ev_bp
     end
   end
 
-  logic                    q1_valid;
-  errors_t                 q1_error;
-  sch_blk_t                q1_recon;
-  levels_t                 q1_level;
-  logic                    q1_offered;
-  logic      [OffsetW-1:0] q1_index;
-  sch_tag_t                q1_tag;
-  logic      [    QpW-1:0] q1_qp;
-  sch_kctx_t               q1_k;
-  logic                    q1_depth10;
+  errors_t             q1_error;
+  sch_blk_t            q1_recon;
+  levels_t             q1_level;
+  logic                q1_offered;
+  sch_tag_t            q1_tag;
+  logic      [QpW-1:0] q1_qp;
+  sch_kctx_t           q1_k;
+  logic                q1_depth10;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q1_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       q1_valid <= sel_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && sel_valid) begin
+    if (sel_valid) begin
       q1_error   <= error_next;
       q1_recon   <= recon_next;
       q1_level   <= level_next;
-      q1_offered <= sel_offered;
-      q1_index   <= sel_index;
-      q1_tag     <= sel_tag;
-      q1_qp      <= sel_qp;
-      q1_k       <= sel_k;
+      q1_offered <= slots[sel_slot].above_valid;
+      q1_tag     <= slots[sel_slot].tag;
+      q1_qp      <= slots[sel_slot].qp;
+      q1_k       <= slots[sel_slot].k;
       q1_depth10 <= sel_depth10;
     end
   end
@@ -561,36 +558,19 @@ module sch_ev_bp
     end
   end
 
-  logic                    q2_valid;
-  sch_blk_t                q2_recon;
-  errors_t                 q2_error;
-  mapped_t                 q2_mapped;
-  lengths_t                q2_length;
-  logic                    q2_offered;
-  logic      [OffsetW-1:0] q2_index;
-  sch_tag_t                q2_tag;
-  logic      [    QpW-1:0] q2_qp;
-  sch_kctx_t               q2_k;
+  lengths_t q2_length;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q2_valid <= 1'b0;
-    end else if (advance) begin
+    end else begin
       q2_valid <= q1_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && q1_valid) begin
-      q2_recon   <= q1_recon;
-      q2_error   <= q1_error;
-      q2_mapped  <= mapped_next;
-      q2_length  <= length_next;
-      q2_offered <= q1_offered;
-      q2_index   <= q1_index;
-      q2_tag     <= q1_tag;
-      q2_qp      <= q1_qp;
-      q2_k       <= q1_k;
+    if (q1_valid) begin
+      q2_length <= length_next;
     end
   end
 
@@ -600,8 +580,13 @@ module sch_ev_bp
 
   // The pixel distortions are summed in the output stage, because the
   // squares leave no time for the sum here.
-  logic [PixelDistW-1:0] pixel_dist_next[BlockPixels];
-  logic [     CostW-1:0] cost_next;
+  errors_t                  q2_error;
+  logic    [       QpW-1:0] q2_qp;
+  logic    [PixelDistW-1:0] pixel_dist_next[BlockPixels];
+  logic    [     CostW-1:0] cost_next;
+
+  assign q2_error = q1_error;
+  assign q2_qp    = q1_qp;
 
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
@@ -615,40 +600,48 @@ module sch_ev_bp
     end
   end
 
-  logic                       q3_valid;
-  sch_blk_t                   q3_recon;
-  logic      [PixelDistW-1:0] q3_pixel_dist[BlockPixels];
-  logic      [     CostW-1:0] q3_cost;
-  mapped_t                    q3_mapped;
-  lengths_t                   q3_length;
-  logic                       q3_offered;
-  logic      [   OffsetW-1:0] q3_index;
-  sch_tag_t                   q3_tag;
-  logic      [       QpW-1:0] q3_qp;
-  sch_kctx_t                  q3_k;
+  logic [PixelDistW-1:0] q3_pixel_dist[BlockPixels];
+  logic [     CostW-1:0] q3_cost;
 
+  // The block waits here until the output register takes it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       q3_valid <= 1'b0;
+    end else if (q2_valid) begin
+      q3_valid <= 1'b1;
     end else if (advance) begin
-      q3_valid <= q2_valid;
+      q3_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance && q2_valid) begin
-      q3_recon      <= q2_recon;
+    if (q2_valid) begin
       q3_pixel_dist <= pixel_dist_next;
       q3_cost       <= cost_next;
-      q3_mapped     <= q2_mapped;
-      q3_length     <= q2_length;
-      q3_offered    <= q2_offered;
-      q3_index      <= q2_index;
-      q3_tag        <= q2_tag;
-      q3_qp         <= q2_qp;
-      q3_k          <= q2_k;
     end
   end
+
+  // ===========================================================================
+  // Values for the output register
+  // ===========================================================================
+
+  sch_blk_t                q3_recon;
+  mapped_t                 q3_mapped;
+  lengths_t                q3_length;
+  logic                    q3_offered;
+  logic      [OffsetW-1:0] q3_index;
+  sch_tag_t                q3_tag;
+  logic      [    QpW-1:0] q3_qp;
+  sch_kctx_t               q3_k;
+
+  assign q3_recon   = q1_recon;
+  assign q3_mapped  = mapped_next;
+  assign q3_length  = q2_length;
+  assign q3_offered = q1_offered;
+  assign q3_index   = sel_index;
+  assign q3_tag     = q1_tag;
+  assign q3_qp      = q1_qp;
+  assign q3_k       = q1_k;
 
   // ===========================================================================
   // Output register

@@ -114,10 +114,6 @@ module sch_ev_bp_chk
       })
   );
 
-  a_input_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
-  else $error("%m: blocks entered the search closer than four clocks");
-
   // Blocks leave as candidates in the order they were taken, none lost
   sch_tag_t taken_tags[$];
 
@@ -149,6 +145,52 @@ module sch_ev_bp_chk
   // ===========================================================================
   // Search and quantizer
   // ===========================================================================
+
+  // in_fill marks the first of the four clocks that the search spends on a
+  // block. The search waits only for a block to be taken, never for the
+  // candidate, and at most the two blocks of the slots wait for it.
+  localparam int BlockClocks = 4;
+  localparam int Slots = 2;
+
+  int unsigned unsearched;
+  int unsigned since_fill;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unsearched <= 0;
+      since_fill <= BlockClocks;
+    end else begin
+      unsearched <= unsearched + int'(nbr_valid && nbr_ready) - int'(in_fill);
+      if (in_fill) begin
+        since_fill <= 1;
+      end else if (since_fill < BlockClocks) begin
+        since_fill <= since_fill + 1;
+      end
+    end
+  end
+
+  a_input_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  else $error("%m: blocks entered the search closer than four clocks");
+
+  a_search_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) unsearched != 0 &&
+      since_fill >= BlockClocks |-> in_fill)
+  else $error("%m: search idle while a taken block waits");
+
+  a_search_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fill |-> unsearched != 0)
+  else $error("%m: search started without a taken block");
+
+  a_slots :
+  assert property (@(posedge clk) disable iff (!rst_n) unsearched <= Slots)
+  else $error("%m: more blocks taken than the slots hold");
+
+  // The quantizer stages hold one block at a time and later stages read the
+  // values of earlier ones in place, which is safe only with this spacing.
+  a_quantizer_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid |=> !err_valid [* 3])
+  else $error("%m: blocks reached the quantizer stages closer than four clocks");
 
   a_legal_winner :
   assert property (@(posedge clk) disable iff (!rst_n) best_done |-> best_key != '1)

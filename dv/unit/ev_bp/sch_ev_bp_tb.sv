@@ -17,6 +17,7 @@ module sch_ev_bp_tb
   localparam int CycleLimit = 80 * (BLOCKS + MODEL_BLOCKS) + 200000;
   localparam int ThroughputCycles = 400;
   localparam int BlockClocks = 4;
+  localparam int FillClocks = 2 * BlockClocks;
   localparam int LatencyLimit = 12;
   localparam int WindowCols = 40;
   localparam int WindowLeft = 16;
@@ -717,15 +718,15 @@ module sch_ev_bp_tb
   endtask
 
   // Runs just after a rising edge on the values the edge sampled.
-  // A block taken into the skid register starts its search once the block
-  // before has had its four clocks, so latency counts from that slot.
-  int unsigned last_slot = 0;
+  // A taken block starts its search once the block before has had its four
+  // clocks, so latency counts from that start.
+  int unsigned last_start = 0;
 
   task automatic sample ();
     if (!rst_n) begin
       expected.delete();
       model_taken.delete();
-      last_slot = 0;
+      last_start = 0;
       return;
     end
 
@@ -739,9 +740,9 @@ module sch_ev_bp_tb
     if (nbr.valid && nbr.ready) begin
       cand_t exp;
       exp = expect_bp(pending[0]);
-      exp.taken_at = last_slot != 0 && last_slot + BlockClocks > cycle ?
-          last_slot + BlockClocks : cycle;
-      last_slot = exp.taken_at;
+      exp.taken_at = last_start != 0 && last_start + BlockClocks > cycle ?
+          last_start + BlockClocks : cycle;
+      last_start = exp.taken_at;
       note_expected(exp, pending[0], pending_kind == 2);
       expected.push_back(exp);
       if (pending_model.size() != 0) begin
@@ -884,14 +885,18 @@ module sch_ev_bp_tb
     end
   endtask
 
-  // Input always valid and output always ready: every block must follow the
-  // one before within four clocks, and its candidate within the latency.
+  // Input always valid and output always ready. The evaluator holds two
+  // blocks, so after an idle spell the third block waits until the first has
+  // left its slot, eight clocks after the first was taken. From then on every
+  // block must follow the one before within four clocks, and its candidate
+  // must come within the latency.
   task automatic throughput();
     int unsigned taken_before;
     int unsigned last_count;
     int unsigned last_cycle;
+    int unsigned first_cycle;
+    int unsigned fill_clocks;
     int unsigned largest_gap;
-    bit          seen;
     ready_percent  = 100;
     valid_percent  = 100;
     resets_enabled = 1'b0;
@@ -899,28 +904,34 @@ module sch_ev_bp_tb
     taken_before   = accepted;
     last_count     = accepted;
     last_cycle     = 0;
+    first_cycle    = 0;
+    fill_clocks    = 0;
     largest_gap    = 0;
-    seen           = 1'b0;
     for (int c = 0; c < ThroughputCycles; c++) begin
       step(1'b1);
       if (accepted != last_count) begin
-        if (seen && cycle - last_cycle > largest_gap) largest_gap = cycle - last_cycle;
-        seen       = 1'b1;
+        case (accepted - taken_before)
+          1: first_cycle = cycle;
+          2, 3: fill_clocks = cycle - first_cycle;
+          default: if (cycle - last_cycle > largest_gap) largest_gap = cycle - last_cycle;
+        endcase
         last_cycle = cycle;
         last_count = accepted;
       end
     end
-    if (largest_gap > BlockClocks || accepted - taken_before < ThroughputCycles / BlockClocks - 1)
-        begin
+    if (fill_clocks > FillClocks || largest_gap > BlockClocks ||
+        accepted - taken_before < ThroughputCycles / BlockClocks - 1) begin
       fail($sformatf(
-           "%0d blocks in %0d clocks, largest gap %0d clocks",
+           "%0d blocks in %0d clocks, third block %0d clocks after the first, largest gap %0d clocks after it",
            accepted - taken_before,
            ThroughputCycles,
+           fill_clocks,
            largest_gap
            ));
     end else begin
-      $display("throughput: %0d blocks in %0d clocks, largest gap %0d clocks",
-               accepted - taken_before, ThroughputCycles, largest_gap);
+      $display(
+          "throughput: %0d blocks in %0d clocks, third block %0d clocks after the first, largest gap %0d clocks after it",
+          accepted - taken_before, ThroughputCycles, fill_clocks, largest_gap);
     end
     drain();
     free_flow      = 1'b0;
