@@ -1266,3 +1266,31 @@ with its latest path inside the DPCM evaluator, and the run that keeps
 ``sch_ev_bp`` apart (``SYNTH_KEEP=sch_ev_bp``) met it by 0.01 ns, with its
 latest path from the decision into the DPCM evaluator. No evaluator path was
 among the latest paths of either run.
+
+The block-prediction evaluator was later rebuilt to store each block once. A
+block is taken into one of two slots whenever one is free and stays there
+until the quantizer stage has read its source pixels. The search, the
+reference mux and the quantizer read the slot in place, so the skid
+register, the rotating copy of the window in the input register and the hold
+register are gone. The search selects the fifteen columns of its phase with
+a mux instead. Each slot keeps the lowest key of its own search, so the
+search starts a block as soon as the block before has had its four clocks
+and never waits for the candidate. The stages from the residual register to
+the distortion hold one block at a time, and a block is admitted to them in
+the clock in which the block before moves into the output register. The
+later stages therefore read the tag, levels, code lengths and reconstruction
+in the registers where they were formed instead of copying them along. Of
+the data registers, the ready of the candidate enables only the residual
+register and the output register. The candidate still leaves 11 clocks after
+the search starts. After an idle spell the third block is taken eight clocks
+after the first, because it waits for the first block's slot, where the skid
+register took it after five. Every later block follows the one before within
+four clocks.
+
+Built alone through its flat-port wrapper with ``make synth``
+(``SYNTH_TOP=sch_ev_bp_pnr``), the evaluator has 161,037 cells and 11,582
+registers, against 171,148 cells and 18,654 registers before, and meets
+12.5 ns by 0.02 ns. Its latest path now runs from the phase counter through
+the column mux into the line sums. With the period of the constraints set
+to 10.5 ns both versions still meet, so these runs cannot tell their
+margins apart.
