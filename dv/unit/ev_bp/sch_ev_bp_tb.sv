@@ -635,6 +635,8 @@ module sch_ev_bp_tb
   int unsigned accepted = 0;
   int unsigned taken = 0;
   int unsigned stalls = 0;
+  int unsigned input_waits = 0;
+  int unsigned stalled_takes = 0;
   int unsigned resets = 0;
   int unsigned first_offers = 0;
   int unsigned offered_blocks = 0;
@@ -760,6 +762,8 @@ module sch_ev_bp_tb
     end
 
     if (cand.valid && !cand.ready) stalls++;
+    if (nbr.valid && !nbr.ready) input_waits++;
+    if (nbr.valid && nbr.ready && cand.valid && !cand.ready) stalled_takes++;
     if (cand.valid && cand.ready) begin
       if (expected.size() == 0) begin
         fail("candidate without a block");
@@ -1020,12 +1024,15 @@ module sch_ev_bp_tb
         if (qp_seen[d][qp] == 0) fail($sformatf("QP %0d at depth %0d never seen", qp, 8 + 2 * d));
       end
     end
-    if (stalls == 0 || resets == 0 || first_offers == 0 || negative_ties == 0 ||
+    if (stalls == 0 || input_waits == 0 || stalled_takes == 0 || resets == 0 ||
+        first_offers == 0 || negative_ties == 0 ||
         positive_ties == 0 || escapes == 0 || left_edge == 0 || right_edge == 0 ||
         one_block_slices == 0) begin
       fail($sformatf(
-           "stimulus too weak: %0d stalls, %0d resets, %0d first, %0d/%0d ties, %0d escapes, %0d/%0d edges, %0d one-block",
+           "stimulus too weak: %0d stalls, %0d input waits, %0d takes in a stall, %0d resets, %0d first, %0d/%0d ties, %0d escapes, %0d/%0d edges, %0d one-block",
            stalls,
+           input_waits,
+           stalled_takes,
            resets,
            first_offers,
            negative_ties,
@@ -1055,9 +1062,10 @@ module sch_ev_bp_tb
     end
     if (errors == 0) begin
       $display(
-          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d model blocks from %0d frames (%0d offered), %0d/%0d ties, %0d escapes, %0d resets, latency %0d clocks free-flowing, %0d at most",
+          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d model blocks from %0d frames (%0d offered), %0d/%0d ties, %0d escapes, %0d resets, %0d takes in a stall, latency %0d clocks free-flowing, %0d at most",
           accepted, offered_blocks, model_offered + model_rows_zero, model_frames, model_offered,
-          negative_ties, positive_ties, escapes, resets, latency_free_max, latency_max);
+          negative_ties, positive_ties, escapes, resets, stalled_takes, latency_free_max,
+          latency_max);
     end else begin
       $display("FAIL sch_ev_bp_tb: %0d errors", errors);
     end
