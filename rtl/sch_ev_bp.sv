@@ -105,8 +105,9 @@ module sch_ev_bp
 
   // Each block is stored once, in one of two slots, from its take until the
   // quantizer has read its source pixels. The search, the reference mux and
-  // the quantizer read the slot in place. Blocks go through every step in the
-  // order taken, so four counters modulo four name the slots.
+  // the quantizer read the slot in place. Blocks pass every step in the order
+  // taken, so the low bit of a two-bit count of the blocks through a step
+  // names the slot of the next block there.
   typedef struct packed {
     sch_blk_t       pix;
     window_t        above;
