@@ -1293,4 +1293,7 @@ registers, against 171,148 cells and 18,654 registers before, and meets
 12.5 ns by 0.02 ns. Its latest path now runs from the phase counter through
 the column mux into the line sums. With the period of the constraints set
 to 10.5 ns both versions still meet, so these runs cannot tell their
-margins apart.
+margins apart. The flat run of ``make synth`` with this evaluator has
+1,052,282 cells and 120,038 registers, 11,102 of them in the evaluator, and
+meets 12.5 ns by 0.01 ns. Its latest path lies inside the DPCM evaluator,
+and no block-prediction path is among the paths it reports.
