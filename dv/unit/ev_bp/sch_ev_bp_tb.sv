@@ -17,6 +17,7 @@ module sch_ev_bp_tb
   localparam int CycleLimit = 80 * (BLOCKS + MODEL_BLOCKS) + 200000;
   localparam int ThroughputCycles = 400;
   localparam int BlockClocks = 4;
+  localparam int FillClocks = 2 * BlockClocks;
   localparam int LatencyLimit = 12;
   localparam int WindowCols = 40;
   localparam int WindowLeft = 16;
@@ -634,6 +635,8 @@ module sch_ev_bp_tb
   int unsigned accepted = 0;
   int unsigned taken = 0;
   int unsigned stalls = 0;
+  int unsigned input_waits = 0;
+  int unsigned stalled_takes = 0;
   int unsigned resets = 0;
   int unsigned first_offers = 0;
   int unsigned offered_blocks = 0;
@@ -717,15 +720,15 @@ module sch_ev_bp_tb
   endtask
 
   // Runs just after a rising edge on the values the edge sampled.
-  // A block taken into the skid register starts its search once the block
-  // before has had its four clocks, so latency counts from that slot.
-  int unsigned last_slot = 0;
+  // A taken block starts its search once the block before has had its four
+  // clocks, so latency counts from that start.
+  int unsigned last_start = 0;
 
   task automatic sample ();
     if (!rst_n) begin
       expected.delete();
       model_taken.delete();
-      last_slot = 0;
+      last_start = 0;
       return;
     end
 
@@ -739,9 +742,9 @@ module sch_ev_bp_tb
     if (nbr.valid && nbr.ready) begin
       cand_t exp;
       exp = expect_bp(pending[0]);
-      exp.taken_at = last_slot != 0 && last_slot + BlockClocks > cycle ?
-          last_slot + BlockClocks : cycle;
-      last_slot = exp.taken_at;
+      exp.taken_at = last_start != 0 && last_start + BlockClocks > cycle ?
+          last_start + BlockClocks : cycle;
+      last_start = exp.taken_at;
       note_expected(exp, pending[0], pending_kind == 2);
       expected.push_back(exp);
       if (pending_model.size() != 0) begin
@@ -759,6 +762,8 @@ module sch_ev_bp_tb
     end
 
     if (cand.valid && !cand.ready) stalls++;
+    if (nbr.valid && !nbr.ready) input_waits++;
+    if (nbr.valid && nbr.ready && cand.valid && !cand.ready) stalled_takes++;
     if (cand.valid && cand.ready) begin
       if (expected.size() == 0) begin
         fail("candidate without a block");
@@ -884,14 +889,18 @@ module sch_ev_bp_tb
     end
   endtask
 
-  // Input always valid and output always ready: every block must follow the
-  // one before within four clocks, and its candidate within the latency.
+  // Input always valid and output always ready. The evaluator holds two
+  // blocks, so after an idle spell the third block waits until the first has
+  // left its slot, eight clocks after the first was taken. From then on every
+  // block must follow the one before within four clocks, and its candidate
+  // must come within the latency.
   task automatic throughput();
     int unsigned taken_before;
     int unsigned last_count;
     int unsigned last_cycle;
+    int unsigned first_cycle;
+    int unsigned fill_clocks;
     int unsigned largest_gap;
-    bit          seen;
     ready_percent  = 100;
     valid_percent  = 100;
     resets_enabled = 1'b0;
@@ -899,28 +908,34 @@ module sch_ev_bp_tb
     taken_before   = accepted;
     last_count     = accepted;
     last_cycle     = 0;
+    first_cycle    = 0;
+    fill_clocks    = 0;
     largest_gap    = 0;
-    seen           = 1'b0;
     for (int c = 0; c < ThroughputCycles; c++) begin
       step(1'b1);
       if (accepted != last_count) begin
-        if (seen && cycle - last_cycle > largest_gap) largest_gap = cycle - last_cycle;
-        seen       = 1'b1;
+        case (accepted - taken_before)
+          1: first_cycle = cycle;
+          2, 3: fill_clocks = cycle - first_cycle;
+          default: if (cycle - last_cycle > largest_gap) largest_gap = cycle - last_cycle;
+        endcase
         last_cycle = cycle;
         last_count = accepted;
       end
     end
-    if (largest_gap > BlockClocks || accepted - taken_before < ThroughputCycles / BlockClocks - 1)
-        begin
+    if (fill_clocks > FillClocks || largest_gap > BlockClocks ||
+        accepted - taken_before < ThroughputCycles / BlockClocks - 1) begin
       fail($sformatf(
-           "%0d blocks in %0d clocks, largest gap %0d clocks",
+           "%0d blocks in %0d clocks, third block %0d clocks after the first, largest gap %0d clocks after it",
            accepted - taken_before,
            ThroughputCycles,
+           fill_clocks,
            largest_gap
            ));
     end else begin
-      $display("throughput: %0d blocks in %0d clocks, largest gap %0d clocks",
-               accepted - taken_before, ThroughputCycles, largest_gap);
+      $display(
+          "throughput: %0d blocks in %0d clocks, third block %0d clocks after the first, largest gap %0d clocks after it",
+          accepted - taken_before, ThroughputCycles, fill_clocks, largest_gap);
     end
     drain();
     free_flow      = 1'b0;
@@ -1009,12 +1024,15 @@ module sch_ev_bp_tb
         if (qp_seen[d][qp] == 0) fail($sformatf("QP %0d at depth %0d never seen", qp, 8 + 2 * d));
       end
     end
-    if (stalls == 0 || resets == 0 || first_offers == 0 || negative_ties == 0 ||
+    if (stalls == 0 || input_waits == 0 || stalled_takes == 0 || resets == 0 ||
+        first_offers == 0 || negative_ties == 0 ||
         positive_ties == 0 || escapes == 0 || left_edge == 0 || right_edge == 0 ||
         one_block_slices == 0) begin
       fail($sformatf(
-           "stimulus too weak: %0d stalls, %0d resets, %0d first, %0d/%0d ties, %0d escapes, %0d/%0d edges, %0d one-block",
+           "stimulus too weak: %0d stalls, %0d input waits, %0d takes in a stall, %0d resets, %0d first, %0d/%0d ties, %0d escapes, %0d/%0d edges, %0d one-block",
            stalls,
+           input_waits,
+           stalled_takes,
            resets,
            first_offers,
            negative_ties,
@@ -1044,9 +1062,10 @@ module sch_ev_bp_tb
     end
     if (errors == 0) begin
       $display(
-          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d model blocks from %0d frames (%0d offered), %0d/%0d ties, %0d escapes, %0d resets, latency %0d clocks free-flowing, %0d at most",
+          "PASS sch_ev_bp_tb: %0d blocks, %0d offered, %0d model blocks from %0d frames (%0d offered), %0d/%0d ties, %0d escapes, %0d resets, %0d takes in a stall, latency %0d clocks free-flowing, %0d at most",
           accepted, offered_blocks, model_offered + model_rows_zero, model_frames, model_offered,
-          negative_ties, positive_ties, escapes, resets, latency_free_max, latency_max);
+          negative_ties, positive_ties, escapes, resets, stalled_takes, latency_free_max,
+          latency_max);
     end else begin
       $display("FAIL sch_ev_bp_tb: %0d errors", errors);
     end
