@@ -381,6 +381,7 @@ module sch_mux
   ) u_zero (
       .clk        (clk),
       .rst_n      (rst_n),
+      .slice_beats(cfg.fmt.slice_beats),
       .push_valid (zero_push_valid),
       .push_ready (zero_push_ready),
       .push_entry (zero_push),

@@ -545,7 +545,6 @@ module sch_mux_comb
     zero_push.slice = flush_slice;
     zero_push.row   = flush_row;
     zero_push.beat  = zero_first;
-    zero_push.beats = slice_beats - zero_first;
     post_wait       = 1'b0;
     if (mode[flush_bank] == BankPost) begin
       case (post_now)

@@ -91,12 +91,12 @@ package sch_mux_pkg;
     ZeroFrameEnd = 2'd2
   } sch_mux_zero_kind_e;
 
+  // A fill runs from its first beat to the end of the slice region.
   typedef struct packed {
     sch_mux_zero_kind_e   kind;
     logic [SliceIdxW-1:0] slice;
     logic [SliceRowW-1:0] row;
     logic [BeatOffW-1:0]  beat;
-    logic [BeatOffW-1:0]  beats;
   } sch_mux_zero_t;
 
   typedef struct packed {

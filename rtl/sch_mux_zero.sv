@@ -10,6 +10,7 @@ module sch_mux_zero
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
+    input  logic          [       BeatOffW-1:0] slice_beats,
     input  logic                                push_valid,
     output logic                                push_ready,
     input  sch_mux_zero_t                       push_entry,
@@ -22,11 +23,16 @@ module sch_mux_zero
 
   localparam int EntryW = $bits(sch_mux_zero_t);
 
+  typedef struct packed {
+    sch_mux_zero_t       entry;
+    logic [BeatOffW-1:0] beats;
+  } chunk_t;
+
   logic                       head_valid;
   logic                       head_ready;
   logic          [EntryW-1:0] head_data;
   sch_mux_zero_t              head;
-  sch_mux_zero_t              chunk;
+  chunk_t                     chunk;
   logic                       active;
   logic                       finished;
 
@@ -52,7 +58,7 @@ module sch_mux_zero
   // Chunker
   // ===========================================================================
 
-  assign finished = chunk.kind != ZeroFill || chunk.beats <= BeatOffW'(BurstBeats);
+  assign finished = chunk.entry.kind != ZeroFill || chunk.beats <= BeatOffW'(BurstBeats);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,12 +70,15 @@ module sch_mux_zero
     end
   end
 
+  // The slice size holds for the whole frame, so the beats of a fill are
+  // counted from it here instead of being queued.
   always_ff @(posedge clk) begin
     if (!active) begin
-      chunk <= head;
+      chunk.entry <= head;
+      chunk.beats <= slice_beats - head.beat;
     end else if (take) begin
-      chunk.beat  <= chunk.beat + BeatOffW'(BurstBeats);
-      chunk.beats <= chunk.beats - BeatOffW'(BurstBeats);
+      chunk.entry.beat <= chunk.entry.beat + BeatOffW'(BurstBeats);
+      chunk.beats      <= chunk.beats - BeatOffW'(BurstBeats);
     end
   end
 
@@ -81,15 +90,15 @@ module sch_mux_zero
   assign idle = !active && !head_valid;
 
   always_comb begin
-    case (chunk.kind)
+    case (chunk.entry.kind)
       ZeroRowEnd: offer.kind = WrRowEnd;
       ZeroFrameEnd: offer.kind = WrFrameEnd;
       default: offer.kind = WrZero;
     endcase
-    offer.slice = chunk.slice;
-    offer.row   = chunk.row;
-    offer.beat  = chunk.beat;
-    if (chunk.kind != ZeroFill) begin
+    offer.slice = chunk.entry.slice;
+    offer.row   = chunk.entry.row;
+    offer.beat  = chunk.entry.beat;
+    if (chunk.entry.kind != ZeroFill) begin
       offer.len = '0;
     end else if (chunk.beats >= BeatOffW'(BurstBeats)) begin
       offer.len = BurstLenW'(BurstBeats - 1);

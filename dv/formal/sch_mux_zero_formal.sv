@@ -8,12 +8,13 @@ module sch_mux_zero_formal
 #(
     parameter int DEPTH = 2
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          push_valid,
-    input sch_mux_zero_t push_entry,
-    input logic          take_request,
-    input logic          pick
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic          [BeatOffW-1:0] slice_beats,
+    input logic                         push_valid,
+    input sch_mux_zero_t                push_entry,
+    input logic                         take_request,
+    input logic                         pick
 );
 
   localparam int CountWidth = $clog2(DEPTH + 1);
@@ -33,6 +34,7 @@ module sch_mux_zero_formal
   ) u_zero (
       .clk        (clk),
       .rst_n      (rst_n),
+      .slice_beats(slice_beats),
       .push_valid (push_valid),
       .push_ready (push_ready),
       .push_entry (push_entry),
@@ -47,22 +49,29 @@ module sch_mux_zero_formal
   // Reset and entry rules
   // ===========================================================================
 
-  logic started = 1'b0;
-  logic live;
+  logic                started = 1'b0;
+  logic                live;
+  logic [BeatOffW-1:0] frame_beats;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
+    if (!started) begin
+      frame_beats <= slice_beats;
+    end
   end
 
   assign live = started && rst_n;
 
-  // A fill holds at least one beat, and no entry has the unused kind.
+  // The slice size holds for the whole run, a fill starts inside the slice
+  // region, and no entry has the unused kind.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
+    end else begin
+      assume (slice_beats == frame_beats);
     end
     assume (push_entry.kind != 2'd3);
-    assume (push_entry.kind != ZeroFill || push_entry.beats != '0);
+    assume (push_entry.kind != ZeroFill || push_entry.beat < slice_beats);
   end
 
   // ===========================================================================
@@ -97,6 +106,7 @@ module sch_mux_zero_formal
   // shadow keeps the next beat and the beats still to be written.
   logic                          chunking;
   sch_mux_zero_t                 expected;
+  logic          [ BeatOffW-1:0] expected_left;
   logic                          expected_last;
   logic          [ BeatOffW-1:0] expected_beats;
   logic          [BurstLenW-1:0] expected_len;
@@ -106,20 +116,21 @@ module sch_mux_zero_formal
     if (!rst_n) begin
       chunking <= 1'b0;
     end else if (tracking && ahead == '0 && leaves_queue) begin
-      chunking <= 1'b1;
-      expected <= entry;
+      chunking      <= 1'b1;
+      expected      <= entry;
+      expected_left <= slice_beats - entry.beat;
     end else if (chunking && take) begin
       if (expected_last) begin
         chunking <= 1'b0;
       end
-      expected.beat  <= expected.beat + BeatOffW'(BurstBeats);
-      expected.beats <= expected.beats - BeatOffW'(BurstBeats);
+      expected.beat <= expected.beat + BeatOffW'(BurstBeats);
+      expected_left <= expected_left - BeatOffW'(BurstBeats);
     end
   end
 
-  assign expected_last = expected.kind != ZeroFill || expected.beats <= BeatOffW'(BurstBeats);
+  assign expected_last = expected.kind != ZeroFill || expected_left <= BeatOffW'(BurstBeats);
   assign expected_beats = expected.kind != ZeroFill ? BeatOffW'(1)
-      : expected.beats >= BeatOffW'(BurstBeats) ? BeatOffW'(BurstBeats) : expected.beats;
+      : expected_left >= BeatOffW'(BurstBeats) ? BeatOffW'(BurstBeats) : expected_left;
   assign expected_len = BurstLenW'(expected_beats - 1'b1);
   assign expected_kind = expected.kind == ZeroRowEnd ? WrRowEnd
       : expected.kind == ZeroFrameEnd ? WrFrameEnd : WrZero;
@@ -142,6 +153,11 @@ module sch_mux_zero_formal
       && offer.slice == expected.slice && offer.row == expected.row
       && offer.beat == expected.beat && offer.len == expected_len);
 
+  // the last command of a fill ends at the slice region end
+  a_fill_end :
+  assert property (@(posedge clk) !live || !chunking || expected.kind != ZeroFill ||
+      !expected_last || 32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats));
+
   // nothing of the entry is offered after its last command
   logic just_ended;
 
@@ -158,6 +174,7 @@ module sch_mux_zero_formal
 
   // helper: the chunk register holds the tracked entry while it is cut
   a_chunk :
-  assert property (@(posedge clk) !live || !chunking || u_zero.active && u_zero.chunk == expected);
+  assert property (@(posedge clk) !live || !chunking || u_zero.active &&
+      u_zero.chunk.entry == expected && u_zero.chunk.beats == expected_left);
 
 endmodule

@@ -68,7 +68,6 @@ bind sch_mux_comb sch_mux_comb_chk #(
     .zero_push_valid(zero_push_valid),
     .zero_kind      (zero_push.kind),
     .zero_beat      (zero_push.beat),
-    .zero_beats     (zero_push.beats),
     .cmd_push       (cmd_push),
     .cmd_kind       (cmd.kind),
     .cmd_beat       (cmd.beat),

@@ -24,7 +24,6 @@ module sch_mux_comb_chk
     input logic                               zero_push_valid,
     input sch_mux_zero_kind_e                 zero_kind,
     input logic               [ BeatOffW-1:0] zero_beat,
-    input logic               [ BeatOffW-1:0] zero_beats,
     input logic                               cmd_push,
     input sch_wr_cmd_e                        cmd_kind,
     input logic               [ BeatOffW-1:0] cmd_beat,
@@ -106,9 +105,8 @@ module sch_mux_comb_chk
 
   a_zero_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      zero_push_valid && zero_kind == ZeroFill |->
-      zero_beats != '0 && 32'(zero_beat) + 32'(zero_beats) == 32'(slice_beats))
-  else $error("%m: zero fill does not end at the region end");
+      zero_push_valid && zero_kind == ZeroFill |-> zero_beat < slice_beats)
+  else $error("%m: zero fill starts past the region end");
 
   // ===========================================================================
   // Open slice rows

@@ -7,6 +7,7 @@ bind sch_mux_zero sch_mux_zero_order_chk #(
 ) u_sch_mux_zero_order_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .slice_beats (slice_beats),
     .push_valid  (push_valid),
     .push_ready  (push_ready),
     .push_entry  (push_entry),

@@ -8,15 +8,16 @@ module sch_mux_zero_order_chk
 #(
     parameter int DEPTH = MaxSlicesPerRow + 2
 ) (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          push_valid,
-    input logic          push_ready,
-    input sch_mux_zero_t push_entry,
-    input logic          leaves_queue,
-    input logic          offer_valid,
-    input sch_mux_cmd_t  offer,
-    input logic          take
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic          [BeatOffW-1:0] slice_beats,
+    input logic                         push_valid,
+    input logic                         push_ready,
+    input sch_mux_zero_t                push_entry,
+    input logic                         leaves_queue,
+    input logic                         offer_valid,
+    input sch_mux_cmd_t                 offer,
+    input logic                         take
 );
 
   localparam int CountWidth = $clog2(DEPTH + 1);
@@ -51,6 +52,7 @@ module sch_mux_zero_order_chk
   logic                          chunking;
   logic                          just_ended;
   sch_mux_zero_t                 expected;
+  logic          [ BeatOffW-1:0] expected_left;
   logic                          expected_last;
   logic          [ BeatOffW-1:0] expected_beats;
   logic          [BurstLenW-1:0] expected_len;
@@ -63,21 +65,22 @@ module sch_mux_zero_order_chk
     end else begin
       just_ended <= chunking && take && expected_last;
       if (tracking && ahead == '0 && leaves_queue) begin
-        chunking <= 1'b1;
-        expected <= entry;
+        chunking      <= 1'b1;
+        expected      <= entry;
+        expected_left <= slice_beats - entry.beat;
       end else if (chunking && take) begin
         if (expected_last) begin
           chunking <= 1'b0;
         end
-        expected.beat  <= expected.beat + BeatOffW'(BurstBeats);
-        expected.beats <= expected.beats - BeatOffW'(BurstBeats);
+        expected.beat <= expected.beat + BeatOffW'(BurstBeats);
+        expected_left <= expected_left - BeatOffW'(BurstBeats);
       end
     end
   end
 
-  assign expected_last = expected.kind != ZeroFill || expected.beats <= BeatOffW'(BurstBeats);
+  assign expected_last = expected.kind != ZeroFill || expected_left <= BeatOffW'(BurstBeats);
   assign expected_beats = expected.kind != ZeroFill ? BeatOffW'(1)
-      : expected.beats >= BeatOffW'(BurstBeats) ? BeatOffW'(BurstBeats) : expected.beats;
+      : expected_left >= BeatOffW'(BurstBeats) ? BeatOffW'(BurstBeats) : expected_left;
   assign expected_len = BurstLenW'(expected_beats - 1'b1);
   assign expected_kind = expected.kind == ZeroRowEnd ? WrRowEnd
       : expected.kind == ZeroFrameEnd ? WrFrameEnd : WrZero;
@@ -88,8 +91,8 @@ module sch_mux_zero_order_chk
 
   a_entry_legal :
   assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_entry.kind != 2'd3
-      && (push_entry.kind != ZeroFill || push_entry.beats != '0))
-  else $error("%m: zero queue entry of kind %0d with %0d beats", push_entry.kind, push_entry.beats);
+      && (push_entry.kind != ZeroFill || push_entry.beat < slice_beats))
+  else $error("%m: zero queue entry of kind %0d at beat %0d", push_entry.kind, push_entry.beat);
 
   // ===========================================================================
   // Commands of the tracked entry
@@ -115,6 +118,13 @@ module sch_mux_zero_order_chk
         expected.beat,
         expected_len
     );
+
+  a_fill_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chunking && expected.kind == ZeroFill && expected_last |->
+      32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats))
+  else
+    $error("%m: zero fill ends at beat %0d of %0d", offer.beat + BeatOffW'(offer.len), slice_beats);
 
   a_no_repeat :
   assert property (@(posedge clk) disable iff (!rst_n) just_ended |-> !offer_valid)
