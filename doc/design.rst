@@ -364,29 +364,38 @@ Open columns           One bit per slice column, set while its slice runs
 SRAM word              64 bits, address ``{slice column, word}``
 =====================  =====================================================
 
-7.3 Balance FIFOs
------------------
+7.3 Word queues
+---------------
 
-A step fires only when its context is in a bank and each of the four balance
-FIFOs and the segment FIFO has room. It pushes the words each substream
-completed, with their slot numbers, into that substream's balance FIFO
-(sixteen entries). A segment start pushes a record into the segment FIFO
-(eight entries) with the restart slot, which is the lower of the next slot
-and the oldest waiting component slot, and a segment end pushes one with the
-next slot. The FIFOs let the substreams run unevenly against the write
-combiner.
+A step fires only when its context is in a bank, each of the four word queues
+has room for the three items that one step can push, and the segment FIFO has
+room. Each word that a substream completed is pushed with its slot number as
+one item into that substream's queue (24 items for each component, eight for
+the header). A segment end marks the last item it pushes, or pushes an item
+without a word when the substream completed none. A segment start pushes a
+record into the segment FIFO (eight entries) with the restart slot, which is
+the lower of the next slot and the oldest waiting component slot, and a
+segment end pushes one with the next slot. The queues let the substreams run
+unevenly against the write combiner.
 
 A step completes at most two words of a component, because a chunk is at
-most 88 bits, so each port of the combiner drains two words a clock. At
-slice end the waiting slots leave with the step, and an entry can then hold
-three words of a component. The port places such an entry over two clocks,
-two words and then one. The
-depths cover the slice order. The segment of a narrow last slice cannot close
-until the bank of the slice before it has flushed, and the steps of the next
-segment wait in the FIFOs meanwhile. With four-entry FIFOs and one word a
-clock, a run of Co-heavy blocks at the cost cap held the coder for up to
-12,423 clocks of a 1920x1080 frame of 1912-pixel slices
-(``tb_throughput_1912``).
+most 88 bits, so each port of the combiner takes up to two items a clock.
+The second is taken only with the first and only from the same segment. At
+slice end the waiting slots leave with the step, and a step can then push
+three words of a component. Items move toward the head of their queue, so the
+two items that a port reads come from flops and not through a read
+multiplexer.
+
+The queues hold words rather than steps. A FIFO of steps must give every
+entry the room of the three words of a slice end, although most steps
+complete one word or none. Sixteen such entries of 210 bits take 3,360 flops
+and hold sixteen steps, while 24 items of 71 bits take 1,704 flops and hold
+eleven steps at the largest Co chunk and more at smaller ones. The depths
+cover the slice order. The segment of a narrow last slice cannot close until the bank of the
+slice before it has flushed, and the steps of the next segment wait in the
+queues meanwhile. With four-entry FIFOs of steps and one word a clock, a run
+of Co-heavy blocks at the cost cap held the coder for up to 12,423 clocks of a
+1920x1080 frame of 1912-pixel slices (``tb_throughput_1912``).
 
 7.4 Line windows
 ----------------
@@ -431,12 +440,12 @@ lines between it and the highest slot placed before it.
 =====================================  ================  =====================
 Result                                 mux_chroma_short  mux_chroma_min_header
 =====================================  ================  =====================
-Full bursts                            144               144
-Early bursts                           0                 0
-Short bursts                           5                 32
+Full bursts                            142               144
+Early bursts                           1                 0
+Short bursts                           4                 32
 Clocks with a step held                0                 0
-Deepest Co balance FIFO (16 entries)   8                 8
-Header word lag, most (lines)          9                 30
+Deepest Co word queue (24 items)       7                 7
+Header word lag, most (lines)          10                30
 Y or Cg word lag, most (lines)         4                 4
 =====================================  ================  =====================
 
@@ -463,8 +472,10 @@ the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
 At slice end the window zeroes the rest of the last line. The beats from the
 first one that holds no byte below the next slot up to the end of the slice
 region go into the zero queue (32 entries), which cuts them into 16-beat
-``WrZero`` commands. The agent writes those beats as zeros with every strobe
-set, so no data crosses the write interface. A fill is sent whenever no
+``WrZero`` commands. An entry holds only the first beat of its fill, and the
+count of beats is taken from the slice size when the entry reaches the head.
+The agent writes those beats as zeros with every strobe set, so no data
+crosses the write interface. A fill is sent whenever no
 data burst waits and the agent has write slots for it (section 7.7). The row
 mark (``WrRowEnd``) waits for the last short
 burst, so that it follows every write of the row, and the frame mark
@@ -526,8 +537,8 @@ cycles and the address stages, about 77 clocks in all. At most two full data
 bursts are then outstanding, and the two slots of the reserve take them, or
 one burst split at 4 KB. Between fills data takes every slot that comes free.
 A wait for a slot is covered by the window and the beat queue, which together
-hold 32 beats, about 100 clocks of input at the highest rate, so the balance
-FIFOs do not fill. The argument counts full bursts. Flush bursts come once per
+hold 32 beats, about 100 clocks of input at the highest rate, so the word
+queues do not fill. The argument counts full bursts. Flush bursts come once per
 segment, and slices narrow enough to end a segment more often than once in 77
 clocks end a slice, and send its fill, only once per slice height. Their rate
 is shown by ``tb_throughput_64`` and ``tb_throughput_72`` instead.
@@ -550,6 +561,39 @@ partial products of slice index and slice size, the beat address from
 FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
 bursts are outstanding. Write data passes a two-entry FIFO, and the write
 responses count the completed bursts and return the slots (section 7.7).
+
+7.9 Storage
+-----------
+
+The stores of the mux are given in the following table, with their sizes in
+bits from the widths and depths of the RTL and the most entries that one
+clock writes and reads.
+
+=========================  ======  ===================  ===================  ==========
+Store                      Bits    Written per clock    Read per clock       Held in
+=========================  ======  ===================  ===================  ==========
+Step register              350     one step             whole step           flops
+Context banks (three)      1,590   one bank             one bank             flops
+Context store              32,768  one 64-bit word      or one 64-bit word   SRAM
+Header word queue          568     three items          two items            flops
+Component word queues      5,112   three items each     two items each       flops
+Segment FIFO               416     one entry            one entry            flops
+Line windows (two)         7,840   eight words          eight words          flops
+Zero queue and chunk       1,570   one entry            one entry            flops
+Command queue              102     one command          one command          flops
+Beat queue                 1,160   one beat             one beat             flops
+=========================  ======  ===================  ===================  ==========
+
+A step reads and rewrites a whole 530-bit context in its clock, and the ports
+write up to eight words into a window and take two items from each queue, so
+these stores stay in flops. The context store is written back and read one
+word a clock by the job of section 7.2, and sits in a 512x64 SRAM behind
+``sch_ram_sp``. The segment FIFO, the zero queue and the command and beat
+queues take one entry in and one out a clock, but each holds less than the
+4096 bits that ``sch_ram_sp`` keeps in flops (section 5). Behind the wrapper
+they would stay flops and would need a second bank or words of two entries
+for a read and a write in one clock, which adds registers instead of saving
+them.
 
 8 Read Path
 ===========

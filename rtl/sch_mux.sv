@@ -8,7 +8,8 @@ module sch_mux
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter int WINDOW_LINES  = 10,
-    parameter int BALANCE_DEPTH = 16,
+    parameter int BALANCE_DEPTH = 24,
+    parameter int HEADER_DEPTH  = 8,
     parameter int SEGMENT_DEPTH = 8,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
     parameter int OUTPUT_DEPTH  = 2,
@@ -22,8 +23,6 @@ module sch_mux
           sch_wr_if.src   wr
 );
 
-  localparam int HdrEntryW = 1 + QueueCountW + HdrQueueDepth * (WordW + SlotW);
-  localparam int CompEntryW = 1 + QueueCountW + CompQueueDepth * (WordW + SlotW);
   localparam int SegW = $bits(sch_mux_seg_t);
   localparam int CmdW = $bits(sch_mux_cmd_t);
   localparam int BeatEntryW = $bits(sch_mux_beat_t);
@@ -219,81 +218,117 @@ module sch_mux
   end
 
   // ===========================================================================
-  // Balance and segment FIFOs
+  // Word queues and segment FIFO
   // ===========================================================================
 
   // FIFO levels are left open, since flow control uses the ready signals only.
   /* verilator lint_off PINCONNECTEMPTY */
 
-  logic         [SubCount-1:0]                                push_ready;
-  logic         [SubCount-1:0]                                word_valid;
-  logic         [SubCount-1:0]                                word_ready;
-  logic         [SubCount-1:0]                                word_last;
-  logic         [SubCount-1:0][   QueueCountW-1:0]            word_count;
-  logic         [SubCount-1:0][CompQueueDepth-1:0][WordW-1:0] word_data;
-  logic         [SubCount-1:0][CompQueueDepth-1:0][SlotW-1:0] word_slot;
-  logic                                                       seg_push_ready;
-  logic                                                       seg_valid;
-  logic                                                       seg_ready;
-  logic         [    SegW-1:0]                                seg_data;
-  sch_mux_seg_t                                               seg_entry;
+  logic          [SubCount-1:0]                     push_ready;
+  logic          [SubCount-1:0][   QueueCountW-1:0] push_count;
+  sch_mux_item_t [SubCount-1:0][CompQueueDepth-1:0] push_item;
+  logic          [SubCount-1:0][     PortWords-1:0] item_valid;
+  sch_mux_item_t [SubCount-1:0][     PortWords-1:0] item;
+  logic          [SubCount-1:0][   QueueCountW-1:0] item_taken;
+  logic                                             seg_push_ready;
+  logic                                             seg_valid;
+  logic                                             seg_ready;
+  logic          [    SegW-1:0]                     seg_data;
+  sch_mux_seg_t                                     seg_entry;
 
   assign fire = held && context_found && &push_ready && seg_push_ready;
 
-  logic [HdrEntryW-1:0] hdr_in;
-  logic [HdrEntryW-1:0] hdr_out;
-
-  assign hdr_in = {segment_end, made_count[SubH], hdr_slots, hdr_words};
-
-  sch_fifo #(
-      .WIDTH(HdrEntryW),
-      .DEPTH(BALANCE_DEPTH)
-  ) u_hdr_balance (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fire && (made_count[SubH] != '0 || segment_end)),
-      .in_ready (push_ready[SubH]),
-      .in_data  (hdr_in),
-      .out_valid(word_valid[SubH]),
-      .out_ready(word_ready[SubH]),
-      .out_data (hdr_out),
-      .count    ()
-  );
-
+  // items of the fired step
   always_comb begin
-    logic [HdrQueueDepth-1:0][WordW-1:0] words;
-    logic [HdrQueueDepth-1:0][SlotW-1:0] slots;
-    {word_last[SubH], word_count[SubH], slots, words} = hdr_out;
-    word_data[SubH] = '0;
-    word_slot[SubH] = '0;
+    logic [SubCount-1:0][CompQueueDepth-1:0][WordW-1:0] words;
+    logic [SubCount-1:0][CompQueueDepth-1:0][SlotW-1:0] slots;
+    logic [QueueCountW-1:0] last_index;
+    words = '0;
+    slots = '0;
     for (int k = 0; k < HdrQueueDepth; k++) begin
-      word_data[SubH][k] = words[k];
-      word_slot[SubH][k] = slots[k];
+      words[SubH][k] = hdr_words[k];
+      slots[SubH][k] = hdr_slots[k];
+    end
+    for (int c = 0; c < CompCount; c++) begin
+      words[c+1] = comp_words[c];
+      slots[c+1] = comp_slots[c];
+    end
+    for (int p = 0; p < SubCount; p++) begin
+      last_index = (made_count[p] == '0) ? '0 : made_count[p] - 1'b1;
+      if (!fire) begin
+        push_count[p] = '0;
+      end else if (made_count[p] != '0) begin
+        push_count[p] = made_count[p];
+      end else begin
+        push_count[p] = QueueCountW'(segment_end);
+      end
+      for (int k = 0; k < CompQueueDepth; k++) begin
+        push_item[p][k].last     = segment_end && QueueCountW'(k) == last_index;
+        push_item[p][k].has_word = made_count[p] != '0;
+        push_item[p][k].slot     = slots[p][k];
+        push_item[p][k].word     = words[p][k];
+      end
     end
   end
 
-  for (genvar c = 0; c < CompCount; c++) begin : g_balance
-    logic [CompEntryW-1:0] comp_in;
-    logic [CompEntryW-1:0] comp_out;
+  // A queue holds single words, so a step that completes one word takes one
+  // item and not the room of the most a step can complete. Items move toward
+  // the head, so the two that the combiner reads come straight from flops.
+  for (genvar p = 0; p < SubCount; p++) begin : g_queue
+    localparam int Depth = (p == int'(SubH)) ? HEADER_DEPTH : BALANCE_DEPTH;
+    localparam int CountW = $clog2(Depth + 1);
 
-    assign comp_in = {segment_end, made_count[c+1], comp_slots[c], comp_words[c]};
+    if (Depth < CompQueueDepth) begin : g_bad_depth
+      $error("sch_mux: a word queue must hold the items of one step");
+    end
 
-    sch_fifo #(
-        .WIDTH(CompEntryW),
-        .DEPTH(BALANCE_DEPTH)
-    ) u_balance (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (fire && (made_count[c+1] != '0 || segment_end)),
-        .in_ready (push_ready[c+1]),
-        .in_data  (comp_in),
-        .out_valid(word_valid[c+1]),
-        .out_ready(word_ready[c+1]),
-        .out_data (comp_out),
-        .count    ()
-    );
+    sch_mux_item_t              items      [Depth];
+    logic          [CountW-1:0] count;
+    logic          [CountW-1:0] kept;
+    logic          [CountW-1:0] count_next;
+    logic                       ready;
 
-    assign {word_last[c+1], word_count[c+1], word_slot[c+1], word_data[c+1]} = comp_out;
+    // Shifts only read inside the kept items, the clip keeps the index legal.
+    function automatic int inside_queue(int index);
+      return index < Depth ? index : Depth - 1;
+    endfunction
+
+    assign kept       = count - CountW'(item_taken[p]);
+    assign count_next = kept + CountW'(push_count[p]);
+
+    always_ff @(posedge clk) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (CountW'(i) < kept) begin
+          if (item_taken[p] == 2'd2) begin
+            items[i] <= items[inside_queue(i+2)];
+          end else if (item_taken[p] == 2'd1) begin
+            items[i] <= items[inside_queue(i+1)];
+          end
+        end else begin
+          for (int k = 0; k < CompQueueDepth; k++) begin
+            if (CountW'(i) - kept == CountW'(k) && QueueCountW'(k) < push_count[p]) begin
+              items[i] <= push_item[p][k];
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count <= '0;
+        ready <= 1'b0;
+      end else begin
+        count <= count_next;
+        ready <= count_next <= CountW'(Depth - CompQueueDepth);
+      end
+    end
+
+    assign push_ready[p]    = ready;
+    assign item_valid[p][0] = count != '0;
+    assign item_valid[p][1] = count > CountW'(1);
+    assign item[p][0]       = items[0];
+    assign item[p][1]       = items[1];
   end
 
   sch_mux_seg_t seg_in;
@@ -351,12 +386,9 @@ module sch_mux
       .clk             (clk),
       .rst_n           (rst_n),
       .slice_beats     (cfg.fmt.slice_beats),
-      .word_valid      (word_valid),
-      .word_ready      (word_ready),
-      .word_last       (word_last),
-      .word_count      (word_count),
-      .word_data       (word_data),
-      .word_slot       (word_slot),
+      .item_valid      (item_valid),
+      .item            (item),
+      .item_taken      (item_taken),
       .seg_valid       (seg_valid),
       .seg_ready       (seg_ready),
       .seg             (seg_entry),

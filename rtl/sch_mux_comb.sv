@@ -9,32 +9,29 @@ module sch_mux_comb
     parameter int WINDOW_LINES   = 10,
     parameter int ROWS_IN_FLIGHT = 2
 ) (
-    input  logic                                                        clk,
-    input  logic                                                        rst_n,
-    input  logic          [BeatOffW-1:0]                                slice_beats,
-    input  logic          [SubCount-1:0]                                word_valid,
-    output logic          [SubCount-1:0]                                word_ready,
-    input  logic          [SubCount-1:0]                                word_last,
-    input  logic          [SubCount-1:0][   QueueCountW-1:0]            word_count,
-    input  logic          [SubCount-1:0][CompQueueDepth-1:0][WordW-1:0] word_data,
-    input  logic          [SubCount-1:0][CompQueueDepth-1:0][SlotW-1:0] word_slot,
-    input  logic                                                        seg_valid,
-    output logic                                                        seg_ready,
-    input  sch_mux_seg_t                                                seg,
-    output logic                                                        zero_push_valid,
-    input  logic                                                        zero_push_ready,
-    output sch_mux_zero_t                                               zero_push,
-    input  logic                                                        zero_offer_valid,
-    input  sch_mux_cmd_t                                                zero_offer,
-    output logic                                                        zero_take,
-    input  logic                                                        zero_idle,
-    input  logic          [ WrSlotW-1:0]                                slot_limit,
-    output logic                                                        cmd_push,
-    input  logic                                                        cmd_space,
-    output sch_mux_cmd_t                                                cmd,
-    output logic                                                        beat_push,
-    input  logic                                                        beat_space,
-    output sch_mux_beat_t                                               beat
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic          [BeatOffW-1:0]                  slice_beats,
+    input  logic          [SubCount-1:0][  PortWords-1:0] item_valid,
+    input  sch_mux_item_t [SubCount-1:0][  PortWords-1:0] item,
+    output logic          [SubCount-1:0][QueueCountW-1:0] item_taken,
+    input  logic                                          seg_valid,
+    output logic                                          seg_ready,
+    input  sch_mux_seg_t                                  seg,
+    output logic                                          zero_push_valid,
+    input  logic                                          zero_push_ready,
+    output sch_mux_zero_t                                 zero_push,
+    input  logic                                          zero_offer_valid,
+    input  sch_mux_cmd_t                                  zero_offer,
+    output logic                                          zero_take,
+    input  logic                                          zero_idle,
+    input  logic          [ WrSlotW-1:0]                  slot_limit,
+    output logic                                          cmd_push,
+    input  logic                                          cmd_space,
+    output sch_mux_cmd_t                                  cmd,
+    output logic                                          beat_push,
+    input  logic                                          beat_space,
+    output sch_mux_beat_t                                 beat
 );
 
   localparam int Banks = 2;
@@ -116,47 +113,41 @@ module sch_mux_comb
   // Ports
   // ===========================================================================
 
-  logic                                 running;
-  logic [SubCount-1:0]                  done;
-  logic [SubCount-1:0][QueueCountW-1:0] part;
-  logic [SubCount-1:0]                  pending;
-  logic [SubCount-1:0]                  has_word;
-  logic [SubCount-1:0]                  below;
-  logic [SubCount-1:0]                  above;
-  logic [SubCount-1:0]                  place;
-  logic [SubCount-1:0]                  has_second;
-  logic [SubCount-1:0]                  below_second;
-  logic [SubCount-1:0]                  above_second;
-  logic [SubCount-1:0]                  place_second;
-  logic [SubCount-1:0]                  short_want;
-  logic [SubCount-1:0]                  short_grant;
-  logic [SubCount-1:0]                  moved;
-  logic [SubCount-1:0]                  moved_two;
-  logic                                 short_valid;
-  logic                                 short_clear;
-  logic                                 open_now;
-  logic                                 close_now;
+  logic                running;
+  logic [SubCount-1:0] done;
+  logic [SubCount-1:0] pending;
+  logic [SubCount-1:0] marker;
+  logic [SubCount-1:0] segment_done;
+  logic [SubCount-1:0] has_word;
+  logic [SubCount-1:0] below;
+  logic [SubCount-1:0] above;
+  logic [SubCount-1:0] place;
+  logic [SubCount-1:0] has_second;
+  logic [SubCount-1:0] below_second;
+  logic [SubCount-1:0] above_second;
+  logic [SubCount-1:0] place_second;
+  logic [SubCount-1:0] short_want;
+  logic [SubCount-1:0] short_grant;
+  logic [SubCount-1:0] moved;
+  logic [SubCount-1:0] moved_two;
+  logic                short_valid;
+  logic                short_clear;
+  logic                open_now;
+  logic                close_now;
 
   assign running = mode[current] == BankRun;
 
-  // The first word of a port is the entry's word at part, the second the one
-  // after it. The second is placed only beside the first.
+  // A port offers the first two items of its queue. The second word is
+  // placed only beside the first and only from the same segment.
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      pending[p]    = running && word_valid[p] && !done[p];
-      has_word[p]   = pending[p] && {1'b0, part[p]} < {1'b0, word_count[p]};
-      has_second[p] = pending[p] && {1'b0, part[p]} + 1'b1 < {1'b0, word_count[p]};
+      pending[p]    = running && !done[p];
+      marker[p]     = pending[p] && item_valid[p][0] && !item[p][0].has_word;
+      has_word[p]   = pending[p] && item_valid[p][0] && item[p][0].has_word;
+      has_second[p] = has_word[p] && !item[p][0].last && item_valid[p][1] && item[p][1].has_word;
       for (int w = 0; w < PortWords; w++) begin
-        logic [QueueCountW:0] index;
-        index = {1'b0, part[p]} + (QueueCountW + 1)'(w);
-        port_slot[p][w] = word_slot[p][0];
-        port_word[p][w] = word_data[p][0];
-        for (int k = 1; k < CompQueueDepth; k++) begin
-          if (index == (QueueCountW + 1)'(k)) begin
-            port_slot[p][w] = word_slot[p][k];
-            port_word[p][w] = word_data[p][k];
-          end
-        end
+        port_slot[p][w] = item[p][w].slot;
+        port_word[p][w] = item[p][w].word;
       end
     end
   end
@@ -186,33 +177,23 @@ module sch_mux_comb
 
   always_comb begin
     for (int p = 0; p < SubCount; p++) begin
-      logic [QueueCountW:0] after_one;
-      logic [QueueCountW:0] after_two;
-      after_one = {1'b0, part[p]} + 1'b1;
-      after_two = {1'b0, part[p]} + 2'd2;
-      moved[p] = place[p] || short_grant[p];
+      moved[p]     = place[p] || short_grant[p];
       moved_two[p] = place_second[p];
-      word_ready[p] = pending[p] && (word_count[p] == '0 ||
-          (moved_two[p] ? after_two == {1'b0, word_count[p]} :
-                          moved[p] && after_one == {1'b0, word_count[p]}));
+      if (moved_two[p]) begin
+        item_taken[p]   = 2'd2;
+        segment_done[p] = item[p][1].last;
+      end else begin
+        item_taken[p]   = QueueCountW'(moved[p] || marker[p]);
+        segment_done[p] = (moved[p] || marker[p]) && item[p][0].last;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || open_now) begin
       done <= '0;
-      part <= '0;
     end else begin
-      for (int p = 0; p < SubCount; p++) begin
-        if (word_ready[p]) begin
-          part[p] <= '0;
-          done[p] <= word_last[p];
-        end else if (moved_two[p]) begin
-          part[p] <= part[p] + 2'd2;
-        end else if (moved[p]) begin
-          part[p] <= part[p] + 1'b1;
-        end
-      end
+      done <= done | segment_done;
     end
   end
 

@@ -85,6 +85,16 @@ package sch_mux_pkg;
     logic                 frame_last;
   } sch_mux_seg_t;
 
+  // An item of a word queue carries one word with its slot. The last item of
+  // a segment is marked, and a segment end without a word pushes an item
+  // without one.
+  typedef struct packed {
+    logic             last;
+    logic             has_word;
+    logic [SlotW-1:0] slot;
+    logic [WordW-1:0] word;
+  } sch_mux_item_t;
+
   typedef enum logic [1:0] {
     ZeroFill     = 2'd0,
     ZeroRowEnd   = 2'd1,

@@ -9,30 +9,32 @@ module sch_mux_comb_chk
     parameter int ROWS_IN_FLIGHT = 2,
     parameter int RESERVE        = 2
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic               [ BeatOffW-1:0] slice_beats,
-    input logic               [          1:0] mode_current,
-    input logic               [          1:0] mode_other,
-    input logic                               current,
-    input logic                               flush_bank,
-    input logic               [ SubCount-1:0] done,
-    input logic               [ SubCount-1:0] word_ready,
-    input logic                               seg_valid,
-    input logic                               seg_last,
-    input logic                               short_valid,
-    input logic                               zero_push_valid,
-    input sch_mux_zero_kind_e                 zero_kind,
-    input logic               [ BeatOffW-1:0] zero_beat,
-    input logic                               cmd_push,
-    input sch_wr_cmd_e                        cmd_kind,
-    input logic               [ BeatOffW-1:0] cmd_beat,
-    input logic               [BurstLenW-1:0] cmd_len,
-    input logic                               beat_push,
-    input logic                               beat_last,
-    input int unsigned                        rows_open,
-    input logic                               row_mark_sent,
-    input logic               [  WrSlotW-1:0] slot_limit
+    input logic                                                           clk,
+    input logic                                                           rst_n,
+    input logic               [ BeatOffW-1:0]                             slice_beats,
+    input logic               [          1:0]                             mode_current,
+    input logic               [          1:0]                             mode_other,
+    input logic                                                           current,
+    input logic                                                           flush_bank,
+    input logic               [ SubCount-1:0]                             done,
+    input logic               [ SubCount-1:0][QueueCountW-1:0]            item_taken,
+    input logic               [ SubCount-1:0][  PortWords-1:0]            port_place,
+    input logic               [ SubCount-1:0][  PortWords-1:0][SlotW-1:0] port_slot,
+    input logic                                                           seg_valid,
+    input logic                                                           seg_last,
+    input logic                                                           short_valid,
+    input logic                                                           zero_push_valid,
+    input sch_mux_zero_kind_e                                             zero_kind,
+    input logic               [ BeatOffW-1:0]                             zero_beat,
+    input logic                                                           cmd_push,
+    input sch_wr_cmd_e                                                    cmd_kind,
+    input logic               [ BeatOffW-1:0]                             cmd_beat,
+    input logic               [BurstLenW-1:0]                             cmd_len,
+    input logic                                                           beat_push,
+    input logic                                                           beat_last,
+    input int unsigned                                                    rows_open,
+    input logic                                                           row_mark_sent,
+    input logic               [  WrSlotW-1:0]                             slot_limit
 );
 
   // bank modes, in the order of the combiner's enum
@@ -64,8 +66,14 @@ module sch_mux_comb_chk
 
   for (genvar p = 0; p < SubCount; p++) begin : g_port
     a_done_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) done[p] |-> !word_ready[p])
+    assert property (@(posedge clk) disable iff (!rst_n) done[p] |-> item_taken[p] == '0)
     else $error("%m: port %0d takes words after its segment end", p);
+
+    // The window keeps one top candidate per port on this order.
+    a_second_above :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_place[p][1] |-> port_place[p][0] && port_slot[p][1] > port_slot[p][0])
+    else $error("%m: port %0d places a second word not above its first", p);
   end
 
   // ===========================================================================

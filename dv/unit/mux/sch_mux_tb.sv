@@ -9,7 +9,8 @@ module sch_mux_tb
     parameter int SCENARIO      = 0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter int FRAMES        = 4,
-    parameter int BALANCE_DEPTH = 16,
+    parameter int BALANCE_DEPTH = 24,
+    parameter int HEADER_DEPTH  = 8,
     parameter int SEGMENT_DEPTH = 8,
     parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2
 );
@@ -52,6 +53,7 @@ module sch_mux_tb
   sch_mux #(
       .SCH_HAS_10BIT(SCH_HAS_10BIT),
       .BALANCE_DEPTH(BALANCE_DEPTH),
+      .HEADER_DEPTH (HEADER_DEPTH),
       .SEGMENT_DEPTH(SEGMENT_DEPTH),
       .ZERO_DEPTH   (ZERO_DEPTH)
   ) u_dut (
@@ -1032,10 +1034,10 @@ module sch_mux_tb
       if (u_dut.u_comb.choose_zero) zero_commands++;
       if (u_dut.zero_push_valid && !u_dut.zero_push_ready) zero_waits++;
       if (u_dut.held && !(&u_dut.push_ready && u_dut.seg_push_ready)) queue_stalls++;
-      balance_peak[0] = max_int(balance_peak[0], int'(u_dut.u_hdr_balance.count));
-      balance_peak[1] = max_int(balance_peak[1], int'(u_dut.g_balance[0].u_balance.count));
-      balance_peak[2] = max_int(balance_peak[2], int'(u_dut.g_balance[1].u_balance.count));
-      balance_peak[3] = max_int(balance_peak[3], int'(u_dut.g_balance[2].u_balance.count));
+      balance_peak[0] = max_int(balance_peak[0], int'(u_dut.g_queue[0].count));
+      balance_peak[1] = max_int(balance_peak[1], int'(u_dut.g_queue[1].count));
+      balance_peak[2] = max_int(balance_peak[2], int'(u_dut.g_queue[2].count));
+      balance_peak[3] = max_int(balance_peak[3], int'(u_dut.g_queue[3].count));
       // lines between a word placed and the highest slot placed before it
       for (int p = 0; p < 4; p++) begin
         automatic logic [sch_mux_pkg::SlotW-1:0] top = u_dut.u_comb.bank_top[u_dut.u_comb.current];
@@ -1189,9 +1191,9 @@ module sch_mux_tb
     $display(
         "bursts: %0d full, %0d forced, %0d flush, %0d short, %0d zero-queue commands, %0d cycles with the zero queue full",
         full_bursts, forced_bursts, flush_bursts, short_bursts, zero_commands, zero_waits);
-    $display("cycles with a step held by a full balance or segment FIFO: %0d", queue_stalls);
-    $display("deepest balance FIFOs of %0d entries: H %0d, Y %0d, Co %0d, Cg %0d", BALANCE_DEPTH,
-             balance_peak[0], balance_peak[1], balance_peak[2], balance_peak[3]);
+    $display("cycles with a step held by a full word queue or segment FIFO: %0d", queue_stalls);
+    $display("deepest word queues of %0d and %0d items: H %0d, Y %0d, Co %0d, Cg %0d", HEADER_DEPTH,
+             BALANCE_DEPTH, balance_peak[0], balance_peak[1], balance_peak[2], balance_peak[3]);
     $display("most lines a word was placed behind the highest slot: H %0d, Y %0d, Co %0d, Cg %0d",
              lag_peak[0], lag_peak[1], lag_peak[2], lag_peak[3]);
     $display("cycles with a write held by the open-row limit: %0d", agent_waits);
@@ -1207,7 +1209,7 @@ module sch_mux_tb
              ));
       end
     end
-    if (BALANCE_DEPTH == 2 && queue_stalls == 0) fail("the small FIFOs never filled");
+    if (BALANCE_DEPTH <= 4 && queue_stalls == 0) fail("the small queues never filled");
     $display(
         "context store: %0d words written, %0d read, %0d cycles with a step waiting for its context",
         context_writes, context_reads, context_misses);

@@ -22,7 +22,7 @@ TEST_mux_large        = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,70,SCENARIO=5 F
 TEST_mux_back_to_back = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,71,SCENARIO=6 FRAMES=24)
 TEST_mux_skew         = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,72,SCENARIO=8 FRAMES=16)
 TEST_mux_overrun      = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,73,SCENARIO=9 FRAMES=16)
-TEST_mux_small_queues = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,76,SCENARIO=0 FRAMES=16 BALANCE_DEPTH=2 SEGMENT_DEPTH=2 ZERO_DEPTH=2)
+TEST_mux_small_queues = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,76,SCENARIO=0 FRAMES=16 BALANCE_DEPTH=3 HEADER_DEPTH=3 SEGMENT_DEPTH=2 ZERO_DEPTH=2)
 TEST_mux_rows         = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,77,SCENARIO=10 FRAMES=8)
 TEST_mux_context      = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,78,SCENARIO=11 FRAMES=30)
 TEST_mux_job_reset    = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,79,SCENARIO=12 FRAMES=40)
