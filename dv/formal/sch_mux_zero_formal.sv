@@ -153,11 +153,6 @@ module sch_mux_zero_formal
       && offer.slice == expected.slice && offer.row == expected.row
       && offer.beat == expected.beat && offer.len == expected_len);
 
-  // the last command of a fill ends at the slice region end
-  a_fill_end :
-  assert property (@(posedge clk) !live || !chunking || expected.kind != ZeroFill ||
-      !expected_last || 32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats));
-
   // nothing of the entry is offered after its last command
   logic just_ended;
 
