@@ -4,7 +4,9 @@
 
 bind sch_mux sch_mux_chk #(
     .SCH_HAS_10BIT(SCH_HAS_10BIT),
-    .ZERO_DEPTH   (ZERO_DEPTH)
+    .ZERO_DEPTH   (ZERO_DEPTH),
+    .BALANCE_DEPTH(BALANCE_DEPTH),
+    .HEADER_DEPTH (HEADER_DEPTH)
 ) u_sch_mux_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -46,7 +48,12 @@ bind sch_mux sch_mux_chk #(
       g_comp[0].u_funnel.assigned,
       u_hdr_funnel.assigned
     }),
-    .zero_level(u_zero.count)
+    .zero_level(u_zero.count),
+    .push_count(push_count),
+    .push_item(push_item),
+    .item_valid(item_valid),
+    .item(item),
+    .item_taken(item_taken)
 );
 
 bind sch_mux_comb sch_mux_comb_chk #(

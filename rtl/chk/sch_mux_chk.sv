@@ -7,39 +7,46 @@ module sch_mux_chk
   import sch_mux_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2
+    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
+    parameter int BALANCE_DEPTH = 24,
+    parameter int HEADER_DEPTH  = 8
 ) (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     step_valid,
-    input logic                                                     step_ready,
-    input sch_tag_t                                                 step_tag,
-    input logic        [                     1:0]                   step_step,
-    input logic        [          HdrMaxBits-1:0]                   step_hdr,
-    input logic        [             HdrLenW-1:0]                   step_hdr_len,
-    input logic        [           CompCount-1:0][GroupMaxBits-1:0] step_data,
-    input logic        [           CompCount-1:0][   GroupLenW-1:0] step_len,
-    input logic                                                     fmt_depth10,
-    input logic        [           SliceColW-1:0]                   fmt_spr,
-    input logic        [            BeatOffW-1:0]                   fmt_slice_beats,
-    input logic                                                     cmd_valid,
-    input logic                                                     cmd_ready,
-    input sch_wr_cmd_e                                              cmd_type,
-    input logic        [           SliceIdxW-1:0]                   cmd_slice,
-    input logic        [           SliceRowW-1:0]                   cmd_row,
-    input logic        [            BeatOffW-1:0]                   cmd_beat,
-    input logic        [           BurstLenW-1:0]                   cmd_len,
-    input logic                                                     w_valid,
-    input logic                                                     w_ready,
-    input logic        [            MemDataW-1:0]                   w_data,
-    input logic        [            MemStrbW-1:0]                   w_strb,
-    input logic                                                     w_last,
-    input logic                                                     fire,
-    input logic                                                     slice_end,
-    input logic        [             BudgetW-1:0]                   room_after,
-    input logic        [            SubCount-1:0][             1:0] complete,
-    input logic        [            SubCount-1:0][   QueueCountW:0] assigned,
-    input logic        [$clog2(ZERO_DEPTH+1)-1:0]                   zero_level
+    input logic                                                         clk,
+    input logic                                                         rst_n,
+    input logic                                                         step_valid,
+    input logic                                                         step_ready,
+    input sch_tag_t                                                     step_tag,
+    input logic          [                     1:0]                     step_step,
+    input logic          [          HdrMaxBits-1:0]                     step_hdr,
+    input logic          [             HdrLenW-1:0]                     step_hdr_len,
+    input logic          [           CompCount-1:0][  GroupMaxBits-1:0] step_data,
+    input logic          [           CompCount-1:0][     GroupLenW-1:0] step_len,
+    input logic                                                         fmt_depth10,
+    input logic          [           SliceColW-1:0]                     fmt_spr,
+    input logic          [            BeatOffW-1:0]                     fmt_slice_beats,
+    input logic                                                         cmd_valid,
+    input logic                                                         cmd_ready,
+    input sch_wr_cmd_e                                                  cmd_type,
+    input logic          [           SliceIdxW-1:0]                     cmd_slice,
+    input logic          [           SliceRowW-1:0]                     cmd_row,
+    input logic          [            BeatOffW-1:0]                     cmd_beat,
+    input logic          [           BurstLenW-1:0]                     cmd_len,
+    input logic                                                         w_valid,
+    input logic                                                         w_ready,
+    input logic          [            MemDataW-1:0]                     w_data,
+    input logic          [            MemStrbW-1:0]                     w_strb,
+    input logic                                                         w_last,
+    input logic                                                         fire,
+    input logic                                                         slice_end,
+    input logic          [             BudgetW-1:0]                     room_after,
+    input logic          [            SubCount-1:0][               1:0] complete,
+    input logic          [            SubCount-1:0][     QueueCountW:0] assigned,
+    input logic          [$clog2(ZERO_DEPTH+1)-1:0]                     zero_level,
+    input logic          [            SubCount-1:0][   QueueCountW-1:0] push_count,
+    input sch_mux_item_t [            SubCount-1:0][CompQueueDepth-1:0] push_item,
+    input logic          [            SubCount-1:0][     PortWords-1:0] item_valid,
+    input sch_mux_item_t [            SubCount-1:0][     PortWords-1:0] item,
+    input logic          [            SubCount-1:0][   QueueCountW-1:0] item_taken
 );
 
   localparam int StepDataW = $bits(
@@ -144,6 +151,45 @@ module sch_mux_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         fire && !slice_end && 3'(complete[s]) > assigned[s] |-> out_of_slots)
     else $error("%m: substream %0d completed a word with no slot left", s);
+  end
+
+  // ===========================================================================
+  // Word queues
+  // ===========================================================================
+
+  // A model of each queue checks that the combiner sees exactly the pushed
+  // items, in order, and that no push finds the queue full.
+  for (genvar s = 0; s < SubCount; s++) begin : g_queue
+    localparam int Depth = (s == int'(SubH)) ? HEADER_DEPTH : BALANCE_DEPTH;
+
+    sch_mux_item_t model[$];
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        model.delete();
+      end else begin
+        for (int w = 0; w < PortWords; w++) begin
+          if (item_valid[s][w] != (model.size() > w)) begin
+            $error("%m: queue %0d shows item %0d as %0d with %0d items held", s, w,
+                   item_valid[s][w], model.size());
+          end else if (item_valid[s][w] && item[s][w] != model[w]) begin
+            $error("%m: queue %0d shows item %0d out of order", s, w);
+          end
+        end
+        if (int'(item_taken[s]) > model.size()) begin
+          $error("%m: queue %0d gives %0d items of %0d", s, item_taken[s], model.size());
+        end
+        for (int k = 0; k < int'(item_taken[s]) && model.size() > 0; k++) begin
+          void'(model.pop_front());
+        end
+        for (int k = 0; k < int'(push_count[s]); k++) begin
+          model.push_back(push_item[s][k]);
+        end
+        if (model.size() > Depth) begin
+          $error("%m: queue %0d holds %0d items of %0d", s, model.size(), Depth);
+        end
+      end
+    end
   end
 
   // ===========================================================================
