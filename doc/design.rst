@@ -391,11 +391,12 @@ entry the room of the three words of a slice end, although most steps
 complete one word or none. Sixteen such entries of 210 bits take 3,360 flops
 and hold sixteen steps, while 24 items of 71 bits take 1,704 flops and hold
 eleven steps at the largest Co chunk and more at smaller ones. The depths
-cover the slice order. The segment of a narrow last slice cannot close until the bank of the
-slice before it has flushed, and the steps of the next segment wait in the
-queues meanwhile. With four-entry FIFOs of steps and one word a clock, a run
-of Co-heavy blocks at the cost cap held the coder for up to 12,423 clocks of a
-1920x1080 frame of 1912-pixel slices (``tb_throughput_1912``).
+cover the slice order. The segment of a narrow last slice cannot close until
+the bank of the slice before it has flushed, and the steps of the next
+segment wait in the queues meanwhile. With four-entry FIFOs of steps and one
+word a clock, a run of Co-heavy blocks at the cost cap held the coder for up
+to 12,423 clocks of a 1920x1080 frame of 1912-pixel slices
+(``tb_throughput_1912``).
 
 7.4 Line windows
 ----------------
