@@ -472,14 +472,14 @@ the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
 
 At slice end the window zeroes the rest of the last line. The beats from the
 first one that holds no byte below the next slot up to the end of the slice
-region go into the zero queue (32 entries), which cuts them into 16-beat
-``WrZero`` commands. An entry holds only the first beat of its fill, and the
-count of beats is taken from the slice size when the entry reaches the head.
-The agent writes those beats as zeros with every strobe set, so no data
-crosses the write interface. A fill is sent whenever no
-data burst waits and the agent has write slots for it (section 7.7). The row
-mark (``WrRowEnd``) waits for the last short
-burst, so that it follows every write of the row, and the frame mark
+region go into the zero queue, which cuts them into 16-beat ``WrZero``
+commands. An entry holds only the first beat of its fill, and the count of
+beats is taken from the slice size when the entry reaches the head. The
+queue holds 256 entries in one SRAM (section 7.9). The agent writes the beats
+of a fill as zeros with every strobe set, so no data crosses the write
+interface. A fill is sent whenever no data burst waits and the agent has
+write slots for it (section 7.7). The row mark (``WrRowEnd``) waits for the
+last short burst, so that it follows every write of the row, and the frame mark
 (``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
 only the fill and marks that its segment ends, one a clock, and the next
 segment end may close the other bank in the clock of the last push. A slice
@@ -580,7 +580,8 @@ Header word queue          568     three items          two items            flo
 Component word queues      5,112   three items each     two items each       flops
 Segment FIFO               416     one entry            one entry            flops
 Line windows (two)         7,840   eight words          eight words          flops
-Zero queue and chunk       1,570   one entry            one entry            flops
+Zero queue                 12,032  one entry            or one entry         SRAM
+Zero chunk                 66      one entry            one entry            flops
 Command queue              102     one command          one command          flops
 Beat queue                 1,160   one beat             one beat             flops
 =========================  ======  ===================  ===================  ==========
@@ -589,12 +590,17 @@ A step reads and rewrites a whole 530-bit context in its clock, and the ports
 write up to eight words into a window and take two items from each queue, so
 these stores stay in flops. The context store is written back and read one
 word a clock by the job of section 7.2, and sits in a 512x64 SRAM behind
-``sch_ram_sp``. The segment FIFO, the zero queue and the command and beat
-queues take one entry in and one out a clock, but each holds less than the
-4096 bits that ``sch_ram_sp`` keeps in flops (section 5). Behind the wrapper
-they would stay flops and would need a second bank or words of two entries
-for a read and a write in one clock, which adds registers instead of saving
-them.
+``sch_ram_sp``. The zero queue sits in a 256x48 SRAM behind the same
+wrapper. Its pushes come at most three in a row, after a flush, and each
+entry is read once, so a read that waits behind a push costs a clock only in
+the background of the data bursts. The macro takes
+about the area of the 32 entries of flops that it replaces. The segment FIFO
+and the command and beat queues also take one entry in and one out a clock,
+but their entries are wider than 48 bits, so each would need two or more
+macros, far larger than its flops. Each of them holds less than the 4096
+bits that ``sch_ram_sp`` keeps in flops (section 5), and behind the wrapper
+it would stay flops and need a second bank for a read and a write in one
+clock.
 
 8 Read Path
 ===========

@@ -11,7 +11,7 @@ module sch_mux
     parameter int BALANCE_DEPTH = 24,
     parameter int HEADER_DEPTH  = 8,
     parameter int SEGMENT_DEPTH = 8,
-    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
+    parameter int ZERO_DEPTH    = 256,
     parameter int OUTPUT_DEPTH  = 2,
     parameter int BEAT_DEPTH    = 8,
     parameter int ROWS_IN_FLIGHT = 2

@@ -6,7 +6,7 @@ module sch_mux_zero
   import sch_pkg::*;
   import sch_mux_pkg::*;
 #(
-    parameter int DEPTH = MaxSlicesPerRow + 2
+    parameter int DEPTH = 256
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -22,6 +22,8 @@ module sch_mux_zero
 );
 
   localparam int EntryW = $bits(sch_mux_zero_t);
+  localparam int AddrW = DEPTH > 1 ? $clog2(DEPTH) : 1;
+  localparam int CountW = $clog2(DEPTH + 1);
 
   typedef struct packed {
     sch_mux_zero_t       entry;
@@ -36,19 +38,59 @@ module sch_mux_zero
   logic                       active;
   logic                       finished;
 
-  sch_fifo #(
+  // ===========================================================================
+  // Queue on the single-port RAM
+  // ===========================================================================
+
+  // An entry of 47 bits fits one 256x48 macro, so the queue takes all 256
+  // words of it. A push takes the port, and the head is read in a clock
+  // without one. The RAM output holds the head until the chunker takes it,
+  // because it changes only on a read.
+  logic                       push;
+  logic                       read;
+  logic          [ AddrW-1:0] write_addr;
+  logic          [ AddrW-1:0] read_addr;
+  logic          [CountW-1:0] stored;
+
+  function automatic logic [AddrW-1:0] advance(input logic [AddrW-1:0] addr);
+    return addr == AddrW'(DEPTH - 1) ? '0 : addr + 1'b1;
+  endfunction
+
+  assign push = push_valid && push_ready;
+  assign read = !push && stored != '0 && (!head_valid || head_ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_addr <= '0;
+      read_addr  <= '0;
+      stored     <= '0;
+      head_valid <= 1'b0;
+      push_ready <= 1'b0;
+    end else begin
+      if (push) begin
+        write_addr <= advance(write_addr);
+      end
+      if (read) begin
+        read_addr <= advance(read_addr);
+      end
+      stored     <= stored + CountW'(push) - CountW'(read);
+      head_valid <= read || (head_valid && !head_ready);
+      push_ready <= count + CountW'(push) - CountW'(head_valid && head_ready) < CountW'(DEPTH);
+    end
+  end
+
+  assign count = stored + CountW'(head_valid);
+
+  sch_ram_sp #(
       .WIDTH(EntryW),
       .DEPTH(DEPTH)
-  ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push_valid),
-      .in_ready (push_ready),
-      .in_data  (push_entry),
-      .out_valid(head_valid),
-      .out_ready(head_ready),
-      .out_data (head_data),
-      .count    (count)
+  ) u_ram (
+      .clk  (clk),
+      .en   (push || read),
+      .we   (push),
+      .addr (push ? write_addr : read_addr),
+      .wdata(push_entry),
+      .rdata(head_data)
   );
 
   assign head = sch_mux_zero_t'(head_data);
@@ -87,7 +129,7 @@ module sch_mux_zero
   // ===========================================================================
 
   assign offer_valid = active;
-  assign idle = !active && !head_valid;
+  assign idle = !active && !head_valid && stored == '0;
 
   always_comb begin
     case (chunk.entry.kind)

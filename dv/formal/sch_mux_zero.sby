@@ -13,14 +13,14 @@ mode prove
 abc pdr
 
 [script]
-depth2: read_slang -G DEPTH=2 --top sch_mux_zero_formal sch_pkg.sv sch_mux_pkg.sv sch_fifo.sv sch_mux_zero.sv sch_fifo_track.sv sch_mux_zero_formal.sv
-depth4: read_slang -G DEPTH=4 --top sch_mux_zero_formal sch_pkg.sv sch_mux_pkg.sv sch_fifo.sv sch_mux_zero.sv sch_fifo_track.sv sch_mux_zero_formal.sv
+depth2: read_slang -G DEPTH=2 --top sch_mux_zero_formal sch_pkg.sv sch_mux_pkg.sv sch_ram_sp.sv sch_mux_zero.sv sch_fifo_track.sv sch_mux_zero_formal.sv
+depth4: read_slang -G DEPTH=4 --top sch_mux_zero_formal sch_pkg.sv sch_mux_pkg.sv sch_ram_sp.sv sch_mux_zero.sv sch_fifo_track.sv sch_mux_zero_formal.sv
 prep -top sch_mux_zero_formal
 
 [files]
 ../../rtl/sch_pkg.sv
 ../../rtl/sch_mux_pkg.sv
-../../rtl/sch_fifo.sv
+../../rtl/sch_ram_sp.sv
 ../../rtl/sch_mux_zero.sv
 ../../rtl/chk/sch_fifo_track.sv
 sch_mux_zero_formal.sv

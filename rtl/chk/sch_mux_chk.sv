@@ -7,7 +7,7 @@ module sch_mux_chk
   import sch_mux_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2,
+    parameter int ZERO_DEPTH    = 256,
     parameter int BALANCE_DEPTH = 24,
     parameter int HEADER_DEPTH  = 8
 ) (

@@ -12,7 +12,7 @@ module sch_mux_tb
     parameter int BALANCE_DEPTH = 24,
     parameter int HEADER_DEPTH  = 8,
     parameter int SEGMENT_DEPTH = 8,
-    parameter int ZERO_DEPTH    = MaxSlicesPerRow + 2
+    parameter int ZERO_DEPTH    = 256
 );
 
   localparam int ScenarioRandom = 0;
