@@ -85,18 +85,28 @@ package sch_mux_pkg;
     logic                 frame_last;
   } sch_mux_seg_t;
 
+  // An item of a word queue carries one word with its slot. The last item of
+  // a segment is marked, and a segment end without a word pushes an item
+  // without one.
+  typedef struct packed {
+    logic             last;
+    logic             has_word;
+    logic [SlotW-1:0] slot;
+    logic [WordW-1:0] word;
+  } sch_mux_item_t;
+
   typedef enum logic [1:0] {
     ZeroFill     = 2'd0,
     ZeroRowEnd   = 2'd1,
     ZeroFrameEnd = 2'd2
   } sch_mux_zero_kind_e;
 
+  // A fill runs from its first beat to the end of the slice region.
   typedef struct packed {
     sch_mux_zero_kind_e   kind;
     logic [SliceIdxW-1:0] slice;
     logic [SliceRowW-1:0] row;
     logic [BeatOffW-1:0]  beat;
-    logic [BeatOffW-1:0]  beats;
   } sch_mux_zero_t;
 
   typedef struct packed {
