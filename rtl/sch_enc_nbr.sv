@@ -32,15 +32,20 @@ module sch_enc_nbr
   localparam logic [Consumers-1:0] ConsumerMask = SCH_HAS_BP ? 4'b1111 : 4'b1011;
 
   localparam int WinBlocks = NbrWinCols / BlockW;
-  localparam int LineWords = 1 << BlockColW;
+  localparam int LineWords = 2 << BlockColW;
   localparam int QpAhead = 8;
   localparam int QpSlotW = $clog2(QpAhead);
   localparam int CountW = 6;
+  localparam int ColumnW = BlockColW + 1;
   localparam int LineW = BlockW * YccW;
   localparam int SliceCols = 1 << SliceColW;
+  localparam int ProductW = SliceColW + BlockColW;
+  localparam int BlockShift = $clog2(BlockW);
 
   typedef sch_ycc_t [BlockW-1:0] line_t;
+  typedef line_t [1:0] pair_t;
   typedef logic [BlockColW-1:0] column_t;
+  typedef logic [ColumnW-1:0] position_t;
   typedef logic [CountW-1:0] count_t;
 
   logic depth10;
@@ -50,26 +55,72 @@ module sch_enc_nbr
   // Head block
   // ===========================================================================
 
-  sch_tag_t       head;
-  column_t        head_column;
-  logic           head_first;
-  logic     [1:0] reads_needed;
-  logic           move;
+  sch_tag_t        head;
+  column_t         head_column;
+  position_t       head_x;
+  logic            head_first;
+  logic            head_row_last;
+  logic      [1:0] head_reach;
+  logic            move;
 
-  assign head         = blk.tag;
-  assign head_column  = head.slice_x0 + head.col;
-  assign head_first   = head.seg_first;
-  assign reads_needed = head_first ? 2'd3 : 2'd1;
+  assign head          = blk.tag;
+  assign head_column   = head.slice_x0 + head.col;
+  assign head_x        = position_t'(head_column);
+  assign head_first    = head.seg_first;
+
+  // last block row of the slice row
+  assign head_row_last = head.n - BlockNumW'(head.col) + BlockNumW'(head.slice_blocks) == head.nb;
+
+  // columns right of the head that its own window takes from the row above
+  always_comb begin
+    logic [BlockColW-1:0] right;
+    right = head.slice_blocks - head.col - 1'b1;
+    head_reach = head.row == '0 ? 2'd0 : right >= BlockColW'(2) ? 2'd2 : 2'(right);
+  end
 
   // ===========================================================================
-  // Blocks in flight per slice column
+  // Row geometry
   // ===========================================================================
 
-  // Counts blocks that have left for the evaluators and not yet come back on
-  // fb. Blocks of one column return in order, so block n of a slice has
-  // n - outstanding of its own blocks back, or none while older slices drain.
-  // Per-column state is sized to the whole slice column field, so that no
-  // read can leave the array.
+  // First and end column of the coded rows, registered because the format
+  // is held for a frame and settles before its first block.
+  logic      [BlockColW-1:0] blocks_full;
+  logic      [BlockColW-1:0] blocks_last;
+  logic      [BlockColW-1:0] blocks_tail;
+  logic      [SliceColW-1:0] col_first;
+  logic      [SliceColW-1:0] col_span;
+  position_t                 row_first_next;
+  position_t                 row_blocks_next;
+  position_t                 row_first_x;
+  position_t                 row_end_x;
+  position_t                 row_blocks;
+
+  assign blocks_full = BlockColW'(cfg.fmt.slice_w >> BlockShift);
+  assign blocks_last = BlockColW'(cfg.fmt.last_w >> BlockShift);
+  assign blocks_tail = cfg.win.win_col1 == cfg.fmt.spr - 1'b1 ? blocks_last : blocks_full;
+  assign col_first = cfg.win.partial ? cfg.win.win_col0 : '0;
+  assign col_span = cfg.win.win_col1 - cfg.win.win_col0;
+
+  assign row_first_next = position_t'(ProductW'(col_first) * ProductW'(blocks_full));
+  assign row_blocks_next = cfg.win.partial ?
+      position_t'(ProductW'(col_span) * ProductW'(blocks_full) + ProductW'(blocks_tail)) :
+      position_t'(cfg.fmt.frame_w >> BlockShift);
+
+  always_ff @(posedge clk) begin
+    row_first_x <= row_first_next;
+    row_blocks  <= row_blocks_next;
+  end
+
+  assign row_end_x = row_first_x + row_blocks;
+
+  // ===========================================================================
+  // Blocks in flight
+  // ===========================================================================
+
+  // Counts per slice column the blocks that have left for the evaluators and
+  // not yet come back on fb, for the QP of block n + 8. Blocks of one column
+  // return in order. The array is sized to the whole slice column field, so
+  // that no read can leave it.
   count_t outstanding[SliceCols];
 
   always_ff @(posedge clk) begin
@@ -84,58 +135,54 @@ module sch_enc_nbr
     end
   end
 
-  // ===========================================================================
-  // Feedback hold and store writes
-  // ===========================================================================
-
-  typedef struct packed {
-    logic [SliceIdxW-1:0] slice;
-    logic [SliceColW-1:0] slice_col;
-    logic [BlockNumW-1:0] n;
-    column_t              column;
-    sch_blk_t             pix;
-    sch_kctx_t            k;
-  } feedback_t;
-
-  feedback_t fb_now;
-  feedback_t hold;
-  feedback_t write_item;
-  logic      hold_valid;
-  logic      read_want;
-  logic      read_go;
-  logic      write_go;
-  logic      forced;
-
-  always_comb begin
-    fb_now.slice     = fb.tag.slice;
-    fb_now.slice_col = fb.tag.slice_col;
-    fb_now.n         = fb.tag.n;
-    fb_now.column    = fb.tag.slice_x0 + fb.tag.col;
-    fb_now.pix       = fb.pix;
-    fb_now.k         = fb.k;
-  end
-
-  // Reads of the head win the RAM ports, and a fed-back block waits in hold.
-  // A second block arriving while one waits forces the older one in, so fb
-  // never needs a ready.
-  assign forced     = hold_valid && fb.valid;
-  assign read_go    = read_want && !forced;
-  assign write_go   = forced || ((hold_valid || fb.valid) && !read_want);
-  assign write_item = hold_valid ? hold : fb_now;
+  // Blocks sent and not yet written to the store, over all columns. Feedback
+  // comes back in coding order, so the block that lies k blocks before the
+  // head is written once fewer than k blocks are unwritten. A full count
+  // holds the head, which the evaluators never reach.
+  count_t unwritten;
+  logic   write_go;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      unwritten <= '0;
+    end else begin
+      unwritten <= unwritten + count_t'(move) - count_t'(write_go);
+    end
+  end
+
+  // ===========================================================================
+  // Feedback hold
+  // ===========================================================================
+
+  typedef struct packed {
+    column_t   column;
+    sch_blk_t  pix;
+    sch_kctx_t k;
+  } feedback_t;
+
+  feedback_t hold;
+  logic      hold_valid;
+  logic      hold_fresh;
+  logic      write_second;
+
+  // Feedback pulses are at least four clocks apart, and a held block starts
+  // its write within three clocks of its pulse, so one hold register is
+  // enough.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       hold_valid <= 1'b0;
-    end else if (fb.valid && (hold_valid || read_want)) begin
-      hold_valid <= 1'b1;
-    end else if (write_go) begin
-      hold_valid <= 1'b0;
+      hold_fresh <= 1'b0;
+    end else begin
+      hold_valid <= fb.valid || (hold_valid && !write_second);
+      hold_fresh <= fb.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fb.valid && (hold_valid || read_want)) begin
-      hold <= fb_now;
+    if (fb.valid) begin
+      hold.column <= fb.tag.slice_x0 + fb.tag.col;
+      hold.pix    <= fb.pix;
+      hold.k      <= fb.k;
     end
   end
 
@@ -149,101 +196,158 @@ module sch_enc_nbr
   end
 
   // ===========================================================================
-  // Dependency rule
+  // Read-ahead
   // ===========================================================================
 
-  // A block in block row r >= 1 reads the row above over columns c - 2 to
-  // c + 2 of its slice. The last of them in coding order is written once at
-  // most max(w - 3, c) of the column's blocks are unwritten.
-  count_t                 head_outstanding;
-  count_t                 head_unwritten;
-  logic   [BlockColW-1:0] unwritten_limit;
-  logic                   window_ready;
-  logic                   qp_ready;
+  // Every block in coding order owns one item, its column of the row above.
+  // The window holds the items of the blocks two before to two after the
+  // head, and the head reads the item of the block two after it, so that a
+  // segment start finds its first columns already read by the blocks before.
+  // An item of block row 0 has nothing above and takes no read. Items past
+  // the end of a slice row wait for the blocks that own them, since the next
+  // frame can have other rows.
+  logic      [1:0] have;
+  logic            item_waiting;
+  logic            read_second;
+  logic      [1:0] fetch_offset;
+  position_t       fetch_x;
+  position_t       wrap_x;
+  logic            fetch_wraps;
+  logic            fetch_reachable;
+  logic            fetch_empty;
+  logic            fetch_written;
+  logic            fetch_want;
+  column_t         fetch_column;
+  logic            skip_go;
+  logic            read_go;
+  column_t         read_column;
+  line_t           read_upper;
+  pair_t           read_item;
+  line_t           ram_rdata;
 
-  assign head_outstanding = outstanding[head.slice_col];
-  assign head_unwritten = head_outstanding +
-      count_t'(hold_valid && hold.slice_col == head.slice_col);
-  assign unwritten_limit = head.slice_blocks >= head.col + BlockColW'(3) ?
-      head.slice_blocks - BlockColW'(3) : head.col;
-  assign window_ready = head.row == '0 || BlockColW'(head_unwritten) <= unwritten_limit;
-  assign qp_ready = head.n < BlockNumW'(QpAhead) || head_outstanding <= count_t'(QpAhead - 1);
+  // have counts the items of the head and the block after it in the window,
+  // item_waiting flags the next one on the read stage.
+  assign fetch_offset = have + 2'(item_waiting);
+  assign fetch_x = head_x + position_t'(fetch_offset);
+  assign fetch_wraps = fetch_x >= row_end_x;
+  assign wrap_x = row_first_x + (fetch_x - row_end_x);
+  assign fetch_reachable = !fetch_wraps || (!head_row_last && wrap_x < row_end_x);
+  assign fetch_empty = !fetch_wraps && head.row == '0;
+  assign fetch_column = column_t'(fetch_wraps ? wrap_x : fetch_x);
+  assign fetch_written = position_t'(unwritten) + position_t'(fetch_offset) < row_blocks;
+
+  assign fetch_want = blk.valid && fetch_offset != 2'd3 && !move && !read_second &&
+      fetch_reachable && (fetch_empty || fetch_written);
+  assign skip_go = fetch_want && fetch_empty;
+
+  // A write waits for a read only in its first clock, so it is done before
+  // the next pulse can reach the hold.
+  assign write_go = !read_second && !write_second && hold_valid &&
+      (!hold_fresh || !(fetch_want && !fetch_empty));
+  assign read_go = !read_second && !write_second && fetch_want && !fetch_empty && !write_go;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_second  <= 1'b0;
+      write_second <= 1'b0;
+    end else begin
+      read_second  <= read_go;
+      write_second <= write_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_go) begin
+      read_column <= fetch_column;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_second) begin
+      read_upper <= ram_rdata;
+    end
+  end
+
+  assign read_item[0] = read_upper;
+  assign read_item[1] = ram_rdata;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      have         <= '0;
+      item_waiting <= 1'b0;
+    end else if (move) begin
+      have         <= have - 1'b1 + 2'(item_waiting);
+      item_waiting <= read_second;
+    end else if (item_waiting && have != 2'd2) begin
+      have         <= have + 1'b1;
+      item_waiting <= read_second;
+    end else if (skip_go && have != 2'd2) begin
+      have <= have + 1'b1;
+    end else begin
+      item_waiting <= item_waiting || read_second || skip_go;
+    end
+  end
 
   // ===========================================================================
   // Line and k stores
   // ===========================================================================
 
-  logic      [1:0] reads_done;
-  column_t         read_column;
-  logic            read_data_valid;
-  logic      [1:0] read_data_index;
-  line_t     [1:0] read_line;
-  line_t     [1:0] stage_line      [2];
-  sch_kctx_t       k_read;
+  // Both lines of a block column sit in one RAM of 512 words, line 0 at the
+  // even word. Every access takes two clocks, so one read and one write fill
+  // the four clocks of a block.
+  logic      [ColumnW-1:0] line_addr;
+  line_t                   line_wdata;
+  logic                    k_want;
+  logic                    k_read_go;
+  logic                    k_valid;
+  sch_kctx_t               k_read;
 
-  assign read_want = blk.valid && window_ready && reads_done != reads_needed;
-  assign read_column = head_first ? head_column + column_t'(reads_done) : head_column + column_t'(2);
-
-  // A segment start reads columns c to c + 2, every other block c + 2 only.
-  // One RAM per line reads both lines of a column in one clock and writes a
-  // fed-back block in one clock, so a segment start fits in four clocks. A
-  // single 512-word RAM would need eight accesses there.
-  for (genvar line = 0; line < 2; line++) begin : g_line_store
-    logic [LineW-1:0] rdata;
-
-    sch_ram_sp #(
-        .WIDTH(LineW),
-        .DEPTH(LineWords)
-    ) u_line (
-        .clk  (clk),
-        .en   (read_go || write_go),
-        .we   (write_go),
-        .addr (write_go ? write_item.column : read_column),
-        .wdata(write_item.pix[line*BlockW+:BlockW]),
-        .rdata(rdata)
-    );
-
-    assign read_line[line] = rdata;
+  always_comb begin
+    line_addr = {read_column, 1'b1};
+    if (write_go) begin
+      line_addr = {hold.column, 1'b0};
+    end else if (write_second) begin
+      line_addr = {hold.column, 1'b1};
+    end else if (read_go) begin
+      line_addr = {fetch_column, 1'b0};
+    end
   end
+
+  assign line_wdata = hold.pix[(write_second?BlockW : 0)+:BlockW];
+
+  sch_ram_sp #(
+      .WIDTH(LineW),
+      .DEPTH(LineWords)
+  ) u_line (
+      .clk  (clk),
+      .en   (read_go || read_second || write_go || write_second),
+      .we   (write_go || write_second),
+      .addr (line_addr),
+      .wdata(line_wdata),
+      .rdata(ram_rdata)
+  );
+
+  // The k of the head comes from the block above it, one row of blocks back.
+  assign k_want = blk.valid && head.row != '0 && !k_valid && position_t'(unwritten) < row_blocks;
+  assign k_read_go = k_want && !write_go;
 
   sch_ram_sp #(
       .WIDTH($bits(sch_kctx_t)),
       .DEPTH(1 << BlockColW)
   ) u_k_store (
       .clk  (clk),
-      .en   ((read_go && reads_done == '0) || write_go),
+      .en   (k_read_go || write_go),
       .we   (write_go),
-      .addr (write_go ? write_item.column : head_column),
-      .wdata(write_item.k),
+      .addr (write_go ? hold.column : head_column),
+      .wdata(hold.k),
       .rdata(k_read)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n || move) begin
-      reads_done <= '0;
-    end else if (read_go) begin
-      reads_done <= reads_done + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_data_valid <= 1'b0;
-    end else begin
-      read_data_valid <= read_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (read_go) begin
-      read_data_index <= reads_done;
-    end
-  end
-
-  // columns c and c + 1 of a segment start; c + 2 stays on the RAM outputs
-  always_ff @(posedge clk) begin
-    if (read_data_valid && read_data_index != 2'd2) begin
-      stage_line[read_data_index[0]] <= read_line;
+      k_valid <= 1'b0;
+    end else if (k_read_go) begin
+      k_valid <= 1'b1;
     end
   end
 
@@ -251,17 +355,24 @@ module sch_enc_nbr
   // Window
   // ===========================================================================
 
-  line_t [1:0][WinBlocks-1:0] window;
+  // Slot 3 holds the item of the head. An item that arrives while the slot
+  // it belongs to is free goes straight there, otherwise it waits on the
+  // read stage for the move.
+  pair_t [WinBlocks-1:0] window;
 
   always_ff @(posedge clk) begin
     if (move) begin
-      for (int line = 0; line < 2; line++) begin
-        window[line][0] <= window[line][1];
-        window[line][1] <= window[line][2];
-        window[line][2] <= head_first ? stage_line[0][line] : window[line][3];
-        window[line][3] <= head_first ? stage_line[1][line] : window[line][4];
-        window[line][4] <= read_line[line];
+      window[0] <= window[1];
+      window[1] <= window[2];
+      window[2] <= window[3];
+      window[3] <= item_waiting && have == 2'd1 ? read_item : window[4];
+      if (item_waiting && have == 2'd2) begin
+        window[4] <= read_item;
       end
+    end else if (item_waiting && have == 2'd0) begin
+      window[3] <= read_item;
+    end else if (item_waiting && have == 2'd1) begin
+      window[4] <= read_item;
     end
   end
 
@@ -271,28 +382,23 @@ module sch_enc_nbr
 
   logic [1:0][BlockW-1:0][YW-1:0] pred_above;
   logic [1:0][    YW-1:0]         pred_left;
-  logic                           pred_load;
   logic                           pred_ready;
   logic [2:0]                     pred_pick;
 
-  // A segment start predicts from its first read, the rest from the window
   always_comb begin
     for (int line = 0; line < 2; line++) begin
       for (int column = 0; column < BlockW; column++) begin
-        pred_above[line][column] = head_first ? read_line[line][column].y :
-            window[line][3][column].y;
+        pred_above[line][column] = window[3][line][column].y;
       end
-      pred_left[line] = window[line][2][BlockW-1].y;
+      pred_left[line] = window[2][line][BlockW-1].y;
     end
   end
-
-  assign pred_load = blk.valid && (head_first ? read_data_valid && read_data_index == '0 : 1'b1);
 
   sch_enc_nbr_pred u_pred (
       .clk     (clk),
       .rst_n   (rst_n),
       .depth10 (depth10),
-      .load    (pred_load),
+      .load    (blk.valid && have != '0),
       .clear   (move),
       .left_out(head_first),
       .above_y (pred_above),
@@ -305,8 +411,12 @@ module sch_enc_nbr
   // QP and k of the head
   // ===========================================================================
 
+  logic                qp_ready;
   logic      [QpW-1:0] head_qp;
   sch_kctx_t           head_k;
+
+  assign qp_ready = head.n < BlockNumW'(QpAhead) ||
+      outstanding[head.slice_col] <= count_t'(QpAhead - 1);
 
   assign head_qp = head.n < BlockNumW'(QpAhead) ? cfg.fmt.qp_init :
       qp_store[head.slice_col][head.n[QpSlotW-1:0]];
@@ -326,6 +436,7 @@ module sch_enc_nbr
   logic      [Consumers-1:0]                pending;
   logic      [Consumers-1:0]                taken;
   logic                                     out_free;
+  logic                                     items_ready;
   sch_tag_t                                 out_tag;
   sch_blk_t                                 out_pix;
   logic                                     out_two;
@@ -341,8 +452,12 @@ module sch_enc_nbr
   assign taken[ToBp] = SCH_HAS_BP ? bp.ready : 1'b0;
   assign taken[ToMp] = mp.ready;
 
+  // the head's own item and those right of it within its segment
+  assign items_ready = have != '0 && have - 1'b1 + 2'(item_waiting) >= head_reach;
+
   assign out_free = (pending & ~taken) == '0;
-  assign move = blk.valid && reads_done == reads_needed && pred_ready && qp_ready && out_free;
+  assign move = blk.valid && items_ready && pred_ready && qp_ready &&
+      (head.row == '0 || k_valid) && unwritten != '1 && out_free;
   assign blk.ready = move;
 
   always_ff @(posedge clk) begin
@@ -376,11 +491,12 @@ module sch_enc_nbr
   // ===========================================================================
 
   // Columns outside the slice and block row 0 read as zero, so that RAM words
-  // never written since reset stay inside the store.
+  // never written since reset, and items still arriving for later blocks,
+  // stay inside the store.
   always_comb begin
     for (int line = 0; line < 2; line++) begin
       for (int block = 0; block < WinBlocks; block++) begin
-        out_above[line][block] = out_in_slice[block] ? window[line][block] : '0;
+        out_above[line][block] = out_in_slice[block] ? window[block][line] : '0;
       end
     end
   end

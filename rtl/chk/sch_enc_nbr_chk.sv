@@ -22,12 +22,17 @@ module sch_enc_nbr_chk
     input logic      [SliceColW-1:0]                 fb_slice_col,
     input logic      [BlockNumW-1:0]                 fb_n,
     input logic                                      read_go,
+    input logic      [BlockColW-1:0]                 read_column,
+    input logic      [          1:0]                 read_offset,
     input logic                                      write_go,
-    input logic      [SliceIdxW-1:0]                 write_slice,
-    input logic      [SliceColW-1:0]                 write_slice_col,
-    input logic      [BlockNumW-1:0]                 write_n,
+    input logic      [BlockColW-1:0]                 write_column,
+    input logic      [  BlockColW:0]                 row_blocks,
+    input logic      [  BlockColW:0]                 row_first_x,
+    input logic      [  BlockColW:0]                 row_first_next,
+    input logic      [  BlockColW:0]                 row_blocks_next,
     input logic      [          5:0]                 head_outstanding,
     input logic      [          5:0]                 fb_outstanding,
+    input logic      [          5:0]                 unwritten,
     input logic      [          3:0]                 valid,
     input logic      [          3:0]                 ready,
     input sch_tag_t                                  out_tag,
@@ -147,17 +152,130 @@ module sch_enc_nbr_chk
   else $error("%m: k of block row 0 is not the default of its QP");
 
   // ===========================================================================
+  // Feedback spacing and row geometry
+  // ===========================================================================
+
+  // The single hold register relies on the decision's launch spacing.
+  logic [2:0] fb_recent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fb_recent <= '0;
+    end else begin
+      fb_recent <= {fb_recent[1:0], fb_valid};
+    end
+  end
+
+  a_feedback_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_recent == '0)
+  else $error("%m: feedback pulses closer than four clocks");
+
+  a_geometry_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blk_valid |-> row_first_x == row_first_next && row_blocks == row_blocks_next)
+  else $error("%m: block offered before the row geometry settled");
+
+  // ===========================================================================
+  // Coding order
+  // ===========================================================================
+
+  // Blocks sent and blocks written, counted over all columns. Each sent block
+  // is remembered by the count, so that feedback can be matched to it.
+  localparam int RingW = 6;
+
+  int unsigned                 sent_count;
+  int unsigned                 back_count;
+  int unsigned                 written_count;
+  logic        [SliceIdxW-1:0] sent_slice    [2**RingW];
+  logic        [BlockNumW-1:0] sent_n        [2**RingW];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_count    <= 0;
+      back_count    <= 0;
+      written_count <= 0;
+    end else begin
+      sent_count    <= sent_count + 32'(blk_ready);
+      back_count    <= back_count + 32'(fb_valid);
+      written_count <= written_count + 32'(write_go);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (blk_ready) begin
+      sent_slice[sent_count[RingW-1:0]] <= blk_tag.slice;
+      sent_n[sent_count[RingW-1:0]]     <= blk_tag.n;
+    end
+  end
+
+  // The read-ahead counts written blocks over all columns, which relies on
+  // feedback in coding order across slices.
+  a_feedback_coding_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fb_valid |-> back_count < sent_count &&
+      sent_slice[back_count[RingW-1:0]] == fb_slice && sent_n[back_count[RingW-1:0]] == fb_n)
+  else $error("%m: slice %0d block %0d fed back out of coding order", fb_slice, fb_n);
+
+  a_unwritten_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(unwritten) == sent_count - written_count && sent_count - back_count < 2 ** RingW)
+  else
+    $error("%m: %0d blocks unwritten, the counts give %0d", unwritten, sent_count - written_count);
+
+  // ===========================================================================
   // Dependency rule
   // ===========================================================================
 
+  // Global number of the block whose reconstruction each store column holds
+  int unsigned column_block  [2**BlockColW];
+  logic        column_written[2**BlockColW];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int column = 0; column < 2 ** BlockColW; column++) begin
+        column_written[column] <= 1'b0;
+      end
+    end else if (write_go) begin
+      column_written[write_column] <= 1'b1;
+      column_block[write_column]   <= written_count;
+    end
+  end
+
+  // A read fetches the column of the row above for the block read_offset
+  // blocks after the head, which is the block a coded row before it.
+  a_read_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_go |-> column_written[read_column] &&
+      column_block[read_column] + 32'(row_blocks) == sent_count + 32'(read_offset))
+  else
+    $error(
+        "%m: column %0d read for block %0d holds block %0d",
+        read_column,
+        sent_count + 32'(read_offset),
+        column_block[read_column]
+    );
+
   // Last block of each slice column that came back on fb and that was
   // written to the line and k stores
-  logic [SliceIdxW-1:0] back_slice   [MaxSlicesPerRow];
-  logic [BlockNumW-1:0] back_n       [MaxSlicesPerRow];
-  logic                 back_any     [MaxSlicesPerRow];
-  logic [SliceIdxW-1:0] written_slice[MaxSlicesPerRow];
-  logic [BlockNumW-1:0] written_n    [MaxSlicesPerRow];
-  logic                 written_any  [MaxSlicesPerRow];
+  logic [SliceIdxW-1:0] back_slice     [MaxSlicesPerRow];
+  logic [BlockNumW-1:0] back_n         [MaxSlicesPerRow];
+  logic                 back_any       [MaxSlicesPerRow];
+  logic [SliceIdxW-1:0] written_slice  [MaxSlicesPerRow];
+  logic [BlockNumW-1:0] written_n      [MaxSlicesPerRow];
+  logic                 written_any    [MaxSlicesPerRow];
+
+  // tag of the block waiting to be written
+  logic [SliceIdxW-1:0] wait_slice;
+  logic [SliceColW-1:0] wait_slice_col;
+  logic [BlockNumW-1:0] wait_n;
+
+  always_ff @(posedge clk) begin
+    if (fb_valid) begin
+      wait_slice     <= fb_slice;
+      wait_slice_col <= fb_slice_col;
+      wait_n         <= fb_n;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,10 +289,10 @@ module sch_enc_nbr_chk
         back_slice[fb_slice_col] <= fb_slice;
         back_n[fb_slice_col]     <= fb_n;
       end
-      if (write_go && 32'(write_slice_col) < MaxSlicesPerRow) begin
-        written_any[write_slice_col]   <= 1'b1;
-        written_slice[write_slice_col] <= write_slice;
-        written_n[write_slice_col]     <= write_n;
+      if (write_go && 32'(wait_slice_col) < MaxSlicesPerRow) begin
+        written_any[wait_slice_col]   <= 1'b1;
+        written_slice[wait_slice_col] <= wait_slice;
+        written_n[wait_slice_col]     <= wait_n;
       end
     end
   end
@@ -196,19 +314,6 @@ module sch_enc_nbr_chk
   a_slice_col_range :
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> head_column_ok)
   else $error("%m: slice column %0d out of range", blk_tag.slice_col);
-
-  a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_go && blk_tag.row != '0 && head_column_ok |->
-      written_any[blk_tag.slice_col] && written_slice[blk_tag.slice_col] == blk_tag.slice &&
-      int'(written_n[blk_tag.slice_col]) >= head_last)
-  else
-    $error(
-        "%m: slice %0d block %0d reads the row above before block %0d is written",
-        blk_tag.slice,
-        blk_tag.n,
-        head_last
-    );
 
   a_qp_after_feedback :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -235,31 +340,31 @@ module sch_enc_nbr_chk
 
   // Every fed-back block is written exactly once, in coding order of its
   // slice column, and only the held block waits between clocks.
-  logic [1:0] unwritten;
+  logic [1:0] waiting;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unwritten <= '0;
+      waiting <= '0;
     end else begin
-      unwritten <= unwritten + 2'(fb_valid) - 2'(write_go);
+      waiting <= waiting + 2'(fb_valid) - 2'(write_go);
     end
   end
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> unwritten != '0 || fb_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> waiting != '0)
   else $error("%m: store written with no fed-back block waiting");
 
-  a_unwritten_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) unwritten <= 2'd1)
+  a_waiting_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) waiting <= 2'd1)
   else $error("%m: more than one fed-back block waits for the store");
 
   a_write_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_go && write_n != '0 && 32'(write_slice_col) < MaxSlicesPerRow &&
-      written_any[write_slice_col] &&
-      written_slice[write_slice_col] == write_slice |->
-      written_n[write_slice_col] + 1'b1 == write_n)
-  else $error("%m: slice %0d block %0d written out of order", write_slice, write_n);
+      write_go && wait_n != '0 && 32'(wait_slice_col) < MaxSlicesPerRow &&
+      written_any[wait_slice_col] &&
+      written_slice[wait_slice_col] == wait_slice |->
+      written_n[wait_slice_col] + 1'b1 == wait_n)
+  else $error("%m: slice %0d block %0d written out of order", wait_slice, wait_n);
 
   // The count of blocks in flight relies on each slice column coming back
   // in coding order.
@@ -277,6 +382,6 @@ module sch_enc_nbr_chk
   a_outstanding_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       blk_valid |-> 32'(head_outstanding) < CountMax)
-  else $error("%m: blocks in flight of one slice column overflow the count");
+  else $error("%m: blocks in flight overflow the count");
 
 endmodule

@@ -155,11 +155,11 @@ module sch_enc_nbr_tb
     output int in_slice[40]
   );
 
-  block_t      plan               [        $];
+  block_t      plan                [        $];
   int unsigned drive_index;
-  int unsigned take_index         [Consumers];
+  int unsigned take_index          [Consumers];
   int unsigned fb_index;
-  int unsigned fb_due             [        $];
+  int unsigned fb_due              [        $];
   int unsigned last_fb_due;
 
   // ===========================================================================
@@ -178,19 +178,20 @@ module sch_enc_nbr_tb
   int unsigned narrow_blocks = 0;
   int unsigned wide_frames = 0;
   int unsigned partial_frames = 0;
-  int unsigned forced_writes = 0;
+  int unsigned deferred_writes = 0;
+  int unsigned late_items = 0;
   int unsigned held_for_order = 0;
-  int unsigned pred_seen          [        8];
+  int unsigned pred_seen           [        8];
   int unsigned rate_misses = 0;
   int unsigned traced_blocks = 0;
   int          rate_lateness = 0;
-  int          first_lateness     [Consumers];
+  int          first_lateness      [Consumers];
   int unsigned rate_drifts = 0;
 
   // With JITTER, each consumer keeps the four-clock schedule set by its first
   // take of the frame and is ready up to JITTER clocks into each slot.
-  int unsigned first_take         [Consumers];
-  int unsigned jitter_next        [Consumers];
+  int unsigned first_take          [Consumers];
+  int unsigned jitter_next         [Consumers];
   int unsigned jitter_misses = 0;
 
   always @(posedge clk) begin
@@ -590,9 +591,19 @@ module sch_enc_nbr_tb
     end
     cfg.fmt.depth10 = depth10;
     cfg.fmt.qp_init = qp_init;
-    cfg.fmt.spr     = SliceColW'(spr);
+    cfg.fmt.spr = SliceColW'(spr);
+    cfg.fmt.frame_w = DimW'(BlockW * ((spr - 1) * slice_blocks + last_blocks));
+    cfg.fmt.slice_w = DimW'(BlockW * slice_blocks);
+    cfg.fmt.last_w = DimW'(BlockW * last_blocks);
+    cfg.fmt.slice_h = DimW'(2 * pairs);
+    cfg.win.partial     = col_first != 0 || col_last != spr - 1 || row_first != 0 ||
+        row_last != slice_rows - 1;
+    cfg.win.win_col0 = SliceColW'(col_first);
+    cfg.win.win_col1 = SliceColW'(col_last);
+    cfg.win.win_row0 = SliceRowW'(row_first);
+    cfg.win.win_row1 = SliceRowW'(row_last);
 
-    first_index     = plan.size();
+    first_index = plan.size();
     model_expected.delete();
     for (int slice_row = row_first; slice_row <= row_last; slice_row++) begin
       for (int pair = 0; pair < pairs; pair++) begin
@@ -900,13 +911,10 @@ module sch_enc_nbr_tb
     end
     while (fb_index + fb_due.size() < taken_by_all) begin
       due = FULL_RATE ? cycle + FeedbackLatency : cycle + pick(1, FeedbackLatency);
-      if (fb_due.size() != 0 || last_fb_due >= cycle) begin
-        int unsigned gap;
-        gap = FULL_RATE || chance(70) ? EvaluatorPeriod : pick(1, EvaluatorPeriod - 1);
-        if (due < last_fb_due + gap) begin
-          due = last_fb_due + gap;
-          held_for_order++;
-        end
+      // the decision launches blocks at least four clocks apart
+      if (due < last_fb_due + EvaluatorPeriod) begin
+        due = last_fb_due + EvaluatorPeriod;
+        held_for_order++;
       end
       fb_due.push_back(due);
       last_fb_due = due;
@@ -1035,11 +1043,11 @@ module sch_enc_nbr_tb
     if (drive_index < plan.size()) begin
       if (offered === 1'b1 && !source_taken) begin
         blk.valid = 1'b1;
-      end else if (FULL_RATE ? cycle + 1 >= full_rate_start + EvaluatorPeriod * drive_index :
-                   chance(
-              valid_percent
-          )) begin
-        blk.valid = 1'b1;
+      end else if (FULL_RATE) begin
+        blk.valid = cycle + 1 >= full_rate_start + EvaluatorPeriod * drive_index;
+      end else if (cycle + 1 >= full_rate_start) begin
+        // the format reaches the store a clock before the frame's first block
+        blk.valid = chance(valid_percent);
       end
       blk.tag = plan[drive_index].tag;
       blk.pix = plan[drive_index].pix;
@@ -1069,8 +1077,11 @@ module sch_enc_nbr_tb
   // ===========================================================================
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.forced) begin
-      forced_writes++;
+    if (rst_n && u_dut.hold_fresh && u_dut.read_go) begin
+      deferred_writes++;
+    end
+    if (rst_n && blk.valid && blk.tag.row != 0 && u_dut.have == 0) begin
+      late_items++;
     end
   end
 
@@ -1083,7 +1094,8 @@ module sch_enc_nbr_tb
       if (wide_frames == 0) missing = {missing, " 30-slice-rows"};
       if (narrow_blocks == 0) missing = {missing, " narrow-slices"};
       if (partial_frames == 0) missing = {missing, " partial-frames"};
-      if (forced_writes == 0) missing = {missing, " forced-writes"};
+      if (deferred_writes == 0) missing = {missing, " deferred-writes"};
+      if (late_items == 0) missing = {missing, " late-items"};
       for (int index = 1; index <= 7; index++) begin
         if (pred_seen[index] == 0) missing = {missing, $sformatf(" predictor-%0d", index)};
       end
@@ -1110,8 +1122,8 @@ module sch_enc_nbr_tb
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
     $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
     $display(
-        "INFO sch_enc_nbr_tb: %0d windows, %0d narrow blocks, %0d forced writes, %0d feedbacks held for order",
-        above_checked, narrow_blocks, forced_writes, held_for_order);
+        "INFO sch_enc_nbr_tb: %0d windows, %0d narrow blocks, %0d deferred writes, %0d late items, %0d feedbacks held for order",
+        above_checked, narrow_blocks, deferred_writes, late_items, held_for_order);
     if (errors == 0) begin
       $display("PASS sch_enc_nbr_tb: %0d blocks, %0d frames, %0d resets, %0d stalled cycles",
                checked, frames, resets, stalls);
