@@ -146,10 +146,11 @@ inside the design and are flattened in ``sch_top``.
 Both pipelines run at four pixels per clock. The encoder works at one block
 per four clocks. The ring of the ingest alternates write and read slots, and
 the block reader sends the two words of a block on consecutive read slots.
-The neighbourhood store offers a block three clocks after it reaches its
-head, four at a segment start, once the blocks it depends on have been fed
-back: block n - 8 of its slice for the QP, and the blocks of the row above
-that its window and k reach. The nearest of these lies at least ``C - 2``
+The neighbourhood store reads the row above two blocks ahead of its head
+(section 5.1) and offers a block three clocks after it reaches its head, or
+five when a write-back holds the read, once the blocks it depends on have
+been fed back: block n - 8 of its slice for the QP, and the blocks of the row
+above that its window and k reach. The nearest of these lies at least ``C - 2``
 blocks back in coding order, where ``C`` is the frame width in blocks, so
 only a frame under 80 pixels wide waits for them, whatever its slices.
 
@@ -243,8 +244,7 @@ listed in the following table.
 Store              Unit            Words x width  Macros
 =================  ==============  =============  ==============================
 Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Line P0 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Line P1 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
@@ -258,9 +258,7 @@ A word of the line ring, of the lines above and of the raster ring holds
 eight YCoCg pixels of 32 bits, which is one line of a block. The line ring
 holds two lines of the widest frame plus 32 words. The stores indexed by block
 column are rounded up to a power of two, so that no address leaves the RAM,
-also from a random start state. The neighbourhood store keeps one RAM per line
-above, because the first block of a segment reads three columns of both lines
-while the decision writes back, which one RAM could not serve in four clocks. The raster ring holds three lines, because line 1
+also from a random start state. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
 A line of the read buffer holds two beats. A word of the k context holds the
@@ -268,6 +266,81 @@ k of every component and group of one block column of the frame. The mux
 context RAM is addressed by the slice column and the word of the context,
 nine 64-bit words to a column in a block of 16, and the parser's context RAM
 in the same way with ten words.
+
+5.1 Neighbourhood Store
+-----------------------
+
+The neighbourhood store keeps the line pair above in one RAM of 512 words of
+256 bits, with line 0 of block column ``x`` at word ``2x`` and line 1 at word
+``2x + 1``. The RAM is tiled from four 512x64 macros. The line pair of a
+1920-pixel frame is 240 columns of 512 bits, or 122,880 bits, and four 512x64
+macros (131,072 bits) are the fewest that hold it.
+
+Each block of block row 1 or later needs one column of the row above that no
+earlier block has read, and its reconstruction is written back over its own
+column once the decision has fed it back. At one block per four clocks the
+store must therefore serve one column read and one column write of 512 bits
+in every four clocks, which is 256 bits a clock. The macros are single-port,
+so each port moves at most one 64-bit word a clock, and four ports are the
+fewest that carry this.
+
+The arrangements that were considered are compared in the following table.
+The last two columns give the port clocks that the worst block needs, of the
+four it has, when a segment start reads its own columns ``c`` to ``c + 2``
+and when every block reads one column ahead.
+
+=============================  ======  ======  ===========  ===========
+RAM (macros)                   Macros  Bits a  Own reads    One read
+                                       clock   (clocks)     (clocks)
+=============================  ======  ======  ===========  ===========
+256 x 256 per line (512x64)    8       512     4            2
+512 x 256 (512x64)             4       256     8            4
+1024 x 128 (1024x64)           2       128     16           8
+256 x 528 (256x48)             11      528     4            2
+=============================  ======  ======  ===========  ===========
+
+Four 512x64 macros are the fewest that serve a block in four clocks, and
+only when every block makes exactly one read. The store therefore reads
+ahead. Every block in coding order owns one item, the column of the row
+above at its own position, and the head reads the item of the block two
+after it. A segment start then finds its first two columns in the window,
+read by the last two blocks before it, which would otherwise have read
+columns past the end of their own slice. Items of block row 0 take no read.
+At the end of a coded row the read-ahead continues at the first coded
+column of the next block row, found from the format and window registers.
+Items past the end of a slice row are read by the blocks that own them,
+because the next frame can have other rows.
+
+A read or write takes two clocks, line 0 first. A fed-back block is kept in
+a hold register and written from there. It lets a read go first only in its
+first clock, so its write starts within three clocks of the feedback pulse
+and ends before the next one, which the decision launches at least four
+clocks later. The head's item and the item of the next block are kept in the
+window, and the item read for the block after that waits in a 256-bit stage
+register for line 0 and on the RAM outputs for line 1 until the head moves.
+When a dependency holds an item back, it is read late and placed straight
+into its window slot.
+
+The item of the block ``k`` places after the head comes from the block
+``C - k`` places before the head, where ``C`` is the coded width in blocks. It
+is read once fewer than ``C - k`` blocks are sent and not yet written back,
+counted over all slice columns, which relies on feedback in coding order. In
+a coded row narrower than three blocks an item comes from the head or a block
+after it, so the read-ahead waits there for feedback. The k context stays in its own 256x48 macro, which is
+read once for each head and written once for each fed-back block.
+
+The unit synthesized alone through its layout wrapper gives the figures in
+the following table (``make synth`` with ``SYNTH_TOP=sch_enc_nbr_pnr``).
+
+==================  ==============  ==============
+Figure              One RAM a line  Read two ahead
+==================  ==============  ==============
+Macros              9               5
+Registers           6,984           6,245
+Cells               46,233          42,288
+Area (mm²)          1.97            1.30
+Slack at 12.5 ns    +0.03 ns        +0.03 ns
+==================  ==============  ==============
 
 6 Frame Sequencing
 ==================
