@@ -22,10 +22,7 @@ module sch_enc_nbr_pred
   // Stage 1: every predictor's guess for every column
   // ===========================================================================
 
-  // The RAM outputs arrive late in the clock, so only the predictors run
-  // behind them and the differences wait for the next stage.
   logic [NumPredictors-1:0][BlockW-1:0][YW-1:0] guess;
-  logic [       BlockW-1:0][    YW-1:0]         lower;
   logic                                         guess_valid;
 
   always_ff @(posedge clk) begin
@@ -49,7 +46,6 @@ module sch_enc_nbr_pred
           guess[index][column] <=
               YW'(dpcm_predict(3'(index + 1), left, upper, upper_left, 0, depth10));
         end
-        lower[column] <= above_y[1][column];
       end
     end
   end
@@ -57,6 +53,11 @@ module sch_enc_nbr_pred
   // ===========================================================================
   // Stage 2: error sums over the block's eight columns
   // ===========================================================================
+
+  // The line pair above holds still from the load until the store clears
+  // the stages, so the lower line is taken from the input again.
+  logic [BlockW-1:0][YW-1:0] lower;
+  assign lower = above_y[1];
 
   logic [NumPredictors-1:0][ChooseErrW-1:0] sum;
   logic                                     sum_valid;

@@ -30,6 +30,8 @@ bind sch_enc_nbr sch_enc_nbr_chk #(
     .head_outstanding(outstanding[blk.tag.slice_col]),
     .fb_outstanding  (outstanding[fb.tag.slice_col]),
     .unwritten       (unwritten),
+    .pred_loaded     (u_pred.guess_valid),
+    .pred_above      (pred_above),
     .valid           (pending),
     .ready           ({mp.ready, SCH_HAS_BP ? bp.ready : 1'b0, dpcm.ready, xform.ready}),
     .out_tag         (out_tag),

@@ -8,41 +8,43 @@ module sch_enc_nbr_chk
 #(
     parameter bit SCH_HAS_BP = 1'b1
 ) (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input logic                                      depth10,
-    input logic                                      blk_valid,
-    input logic                                      blk_ready,
-    input sch_tag_t                                  blk_tag,
-    input sch_blk_t                                  blk_pix,
-    input logic                                      blk_two,
-    input logic      [      QpW-1:0]                 blk_qp,
-    input logic                                      fb_valid,
-    input logic      [SliceIdxW-1:0]                 fb_slice,
-    input logic      [SliceColW-1:0]                 fb_slice_col,
-    input logic      [BlockNumW-1:0]                 fb_n,
-    input logic                                      read_go,
-    input logic      [BlockColW-1:0]                 read_column,
-    input logic      [          1:0]                 read_offset,
-    input logic                                      write_go,
-    input logic      [BlockColW-1:0]                 write_column,
-    input logic      [  BlockColW:0]                 row_blocks,
-    input logic      [  BlockColW:0]                 row_first_x,
-    input logic      [  BlockColW:0]                 row_first_next,
-    input logic      [  BlockColW:0]                 row_blocks_next,
-    input logic      [          5:0]                 head_outstanding,
-    input logic      [          5:0]                 fb_outstanding,
-    input logic      [          5:0]                 unwritten,
-    input logic      [          3:0]                 valid,
-    input logic      [          3:0]                 ready,
-    input sch_tag_t                                  out_tag,
-    input sch_blk_t                                  out_pix,
-    input logic                                      out_two,
-    input logic      [      QpW-1:0]                 out_qp,
-    input logic                                      out_above_valid,
-    input sch_ycc_t  [          1:0][NbrWinCols-1:0] out_above,
-    input logic      [          2:0]                 out_pred,
-    input sch_kctx_t                                 out_k
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              depth10,
+    input logic                                              blk_valid,
+    input logic                                              blk_ready,
+    input sch_tag_t                                          blk_tag,
+    input sch_blk_t                                          blk_pix,
+    input logic                                              blk_two,
+    input logic      [      QpW-1:0]                         blk_qp,
+    input logic                                              fb_valid,
+    input logic      [SliceIdxW-1:0]                         fb_slice,
+    input logic      [SliceColW-1:0]                         fb_slice_col,
+    input logic      [BlockNumW-1:0]                         fb_n,
+    input logic                                              read_go,
+    input logic      [BlockColW-1:0]                         read_column,
+    input logic      [          1:0]                         read_offset,
+    input logic                                              write_go,
+    input logic      [BlockColW-1:0]                         write_column,
+    input logic      [  BlockColW:0]                         row_blocks,
+    input logic      [  BlockColW:0]                         row_first_x,
+    input logic      [  BlockColW:0]                         row_first_next,
+    input logic      [  BlockColW:0]                         row_blocks_next,
+    input logic      [          5:0]                         head_outstanding,
+    input logic      [          5:0]                         fb_outstanding,
+    input logic      [          5:0]                         unwritten,
+    input logic                                              pred_loaded,
+    input logic      [          1:0][    BlockW-1:0][YW-1:0] pred_above,
+    input logic      [          3:0]                         valid,
+    input logic      [          3:0]                         ready,
+    input sch_tag_t                                          out_tag,
+    input sch_blk_t                                          out_pix,
+    input logic                                              out_two,
+    input logic      [      QpW-1:0]                         out_qp,
+    input logic                                              out_above_valid,
+    input sch_ycc_t  [          1:0][NbrWinCols-1:0]         out_above,
+    input logic      [          2:0]                         out_pred,
+    input sch_kctx_t                                         out_k
 );
 
   localparam int QpAhead = 8;
@@ -169,6 +171,11 @@ module sch_enc_nbr_chk
   a_feedback_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_recent == '0)
   else $error("%m: feedback pulses closer than four clocks");
+
+  // The predictor's second stage reads the line pair above again.
+  a_pred_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_loaded |-> $stable(pred_above))
+  else $error("%m: line pair above changed under the predictor");
 
   a_geometry_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
