@@ -336,10 +336,10 @@ the following table (``make synth`` with ``SYNTH_TOP=sch_enc_nbr_pnr``).
 Figure              One RAM a line  Read two ahead
 ==================  ==============  ==============
 Macros              9               5
-Registers           6,984           6,245
-Cells               46,233          42,288
+Registers           6,984           6,165
+Cells               46,233          41,976
 Area (mm²)          1.97            1.30
-Slack at 12.5 ns    +0.03 ns        +0.03 ns
+Slack at 12.5 ns    +0.03 ns        +0.05 ns
 ==================  ==============  ==============
 
 6 Frame Sequencing

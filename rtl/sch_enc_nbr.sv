@@ -313,7 +313,7 @@ module sch_enc_nbr
     end
   end
 
-  assign line_wdata = hold.pix[(write_second?BlockW : 0)+:BlockW];
+  assign line_wdata = write_second ? hold.pix[BlockW+:BlockW] : hold.pix[0+:BlockW];
 
   sch_ram_sp #(
       .WIDTH(LineW),
