@@ -135,18 +135,17 @@ module sch_enc_nbr
     end
   end
 
-  // Blocks sent and not yet written to the store, over all columns. Feedback
-  // comes back in coding order, so the block that lies k blocks before the
-  // head is written once fewer than k blocks are unwritten. A full count
-  // holds the head, which the evaluators never reach.
-  count_t unwritten;
-  logic   write_go;
+  // Blocks sent and not yet fed back, over all columns. Feedback comes back
+  // in coding order, so the block that lies k blocks before the head is back
+  // once fewer than k blocks are in flight. A full count holds the head,
+  // which the evaluators never reach.
+  count_t in_flight;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      unwritten <= '0;
+      in_flight <= '0;
     end else begin
-      unwritten <= unwritten + count_t'(move) - count_t'(write_go);
+      in_flight <= in_flight + count_t'(move) - count_t'(fb.valid);
     end
   end
 
@@ -163,6 +162,7 @@ module sch_enc_nbr
   feedback_t hold;
   logic      hold_valid;
   logic      hold_fresh;
+  logic      write_go;
   logic      write_second;
 
   // Feedback pulses are at least four clocks apart, and a held block starts
@@ -205,7 +205,9 @@ module sch_enc_nbr
   // segment start finds its first columns already read by the blocks before.
   // An item of block row 0 has nothing above and takes no read. Items past
   // the end of a slice row wait for the blocks that own them, since the next
-  // frame can have other rows.
+  // frame can have other rows. An item that comes from the last fed-back
+  // block is taken from the hold, so that a row under 80 pixels does not
+  // wait for its write.
   logic      [1:0] have;
   logic            item_waiting;
   logic            read_second;
@@ -215,8 +217,13 @@ module sch_enc_nbr
   logic            fetch_wraps;
   logic            fetch_reachable;
   logic            fetch_empty;
-  logic            fetch_written;
+  logic            fetch_open;
+  logic            fetch_back;
+  logic            fetch_forward;
   logic            fetch_want;
+  logic            forward_go;
+  logic            arrive;
+  pair_t           arrive_item;
   column_t         fetch_column;
   logic            skip_go;
   logic            read_go;
@@ -234,11 +241,18 @@ module sch_enc_nbr
   assign fetch_reachable = !fetch_wraps || (!head_row_last && wrap_x < row_end_x);
   assign fetch_empty = !fetch_wraps && head.row == '0;
   assign fetch_column = column_t'(fetch_wraps ? wrap_x : fetch_x);
-  assign fetch_written = position_t'(unwritten) + position_t'(fetch_offset) < row_blocks;
+  assign fetch_back = position_t'(in_flight) + position_t'(fetch_offset) < row_blocks;
+  assign fetch_forward = position_t'(in_flight) + position_t'(fetch_offset) + 1'b1 == row_blocks;
 
-  assign fetch_want = blk.valid && fetch_offset != 2'd3 && !move && !read_second &&
-      fetch_reachable && (fetch_empty || fetch_written);
+  // Older blocks than the last fed-back one are written, since pulses are
+  // four clocks apart and a write ends within four clocks of its pulse.
+  assign fetch_open = blk.valid && fetch_offset != 2'd3 && !read_second && fetch_reachable;
+  assign forward_go = fetch_open && !fetch_empty && fetch_forward && !item_waiting;
+  assign fetch_want = fetch_open && !move && (fetch_empty || (fetch_back && !fetch_forward));
   assign skip_go = fetch_want && fetch_empty;
+
+  assign arrive = item_waiting || forward_go;
+  assign arrive_item = item_waiting ? read_item : hold.pix;
 
   // A write waits for a read only in its first clock, so it is done before
   // the next pulse can reach the hold.
@@ -276,9 +290,9 @@ module sch_enc_nbr
       have         <= '0;
       item_waiting <= 1'b0;
     end else if (move) begin
-      have         <= have - 1'b1 + 2'(item_waiting);
+      have         <= have - 1'b1 + 2'(arrive);
       item_waiting <= read_second;
-    end else if (item_waiting && have != 2'd2) begin
+    end else if (arrive && have != 2'd2) begin
       have         <= have + 1'b1;
       item_waiting <= read_second;
     end else if (skip_go && have != 2'd2) begin
@@ -297,6 +311,8 @@ module sch_enc_nbr
   // the four clocks of a block.
   logic      [ColumnW-1:0] line_addr;
   line_t                   line_wdata;
+  logic                    k_back;
+  logic                    k_last_written;
   logic                    k_want;
   logic                    k_read_go;
   logic                    k_valid;
@@ -328,7 +344,12 @@ module sch_enc_nbr
   );
 
   // The k of the head comes from the block above it, one row of blocks back.
-  assign k_want = blk.valid && head.row != '0 && !k_valid && position_t'(unwritten) < row_blocks;
+  // The last fed-back block has its k written in the first clock of its
+  // write.
+  assign k_back = position_t'(in_flight) + 1'b1 < row_blocks;
+  assign k_last_written = position_t'(in_flight) + 1'b1 == row_blocks &&
+      (!hold_valid || write_second);
+  assign k_want = blk.valid && head.row != '0 && !k_valid && (k_back || k_last_written);
   assign k_read_go = k_want && !write_go;
 
   sch_ram_sp #(
@@ -357,7 +378,7 @@ module sch_enc_nbr
 
   // Slot 3 holds the item of the head. An item that arrives while the slot
   // it belongs to is free goes straight there, otherwise it waits on the
-  // read stage for the move.
+  // read stage, or in the hold, for the move.
   pair_t [WinBlocks-1:0] window;
 
   always_ff @(posedge clk) begin
@@ -365,14 +386,14 @@ module sch_enc_nbr
       window[0] <= window[1];
       window[1] <= window[2];
       window[2] <= window[3];
-      window[3] <= item_waiting && have == 2'd1 ? read_item : window[4];
-      if (item_waiting && have == 2'd2) begin
-        window[4] <= read_item;
+      window[3] <= arrive && have == 2'd1 ? arrive_item : window[4];
+      if (arrive && have == 2'd2) begin
+        window[4] <= arrive_item;
       end
-    end else if (item_waiting && have == 2'd0) begin
-      window[3] <= read_item;
-    end else if (item_waiting && have == 2'd1) begin
-      window[4] <= read_item;
+    end else if (arrive && have == 2'd0) begin
+      window[3] <= arrive_item;
+    end else if (arrive && have == 2'd1) begin
+      window[4] <= arrive_item;
     end
   end
 
@@ -453,11 +474,11 @@ module sch_enc_nbr
   assign taken[ToMp] = mp.ready;
 
   // the head's own item and those right of it within its segment
-  assign items_ready = have != '0 && have - 1'b1 + 2'(item_waiting) >= head_reach;
+  assign items_ready = have != '0 && have - 1'b1 + 2'(arrive) >= head_reach;
 
   assign out_free = (pending & ~taken) == '0;
   assign move = blk.valid && items_ready && pred_ready && qp_ready &&
-      (head.row == '0 || k_valid) && unwritten != '1 && out_free;
+      (head.row == '0 || k_valid) && in_flight != '1 && out_free;
   assign blk.ready = move;
 
   always_ff @(posedge clk) begin

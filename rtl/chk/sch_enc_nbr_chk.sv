@@ -32,7 +32,8 @@ module sch_enc_nbr_chk
     input logic      [  BlockColW:0]                         row_blocks_next,
     input logic      [          5:0]                         head_outstanding,
     input logic      [          5:0]                         fb_outstanding,
-    input logic      [          5:0]                         unwritten,
+    input logic      [          5:0]                         in_flight,
+    input logic                                              forward_go,
     input logic                                              pred_loaded,
     input logic      [          1:0][    BlockW-1:0][YW-1:0] pred_above,
     input logic      [          3:0]                         valid,
@@ -223,11 +224,10 @@ module sch_enc_nbr_chk
       sent_slice[back_count[RingW-1:0]] == fb_slice && sent_n[back_count[RingW-1:0]] == fb_n)
   else $error("%m: slice %0d block %0d fed back out of coding order", fb_slice, fb_n);
 
-  a_unwritten_count :
+  a_in_flight_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(unwritten) == sent_count - written_count && sent_count - back_count < 2 ** RingW)
-  else
-    $error("%m: %0d blocks unwritten, the counts give %0d", unwritten, sent_count - written_count);
+      32'(in_flight) == sent_count - back_count && sent_count - back_count < 2 ** RingW)
+  else $error("%m: %0d blocks in flight, the counts give %0d", in_flight, sent_count - back_count);
 
   // ===========================================================================
   // Dependency rule
@@ -260,6 +260,18 @@ module sch_enc_nbr_chk
         read_column,
         sent_count + 32'(read_offset),
         column_block[read_column]
+    );
+
+  // An item taken from the hold comes from the last fed-back block.
+  a_forward_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_go |-> back_count != 0 &&
+      back_count - 1 + 32'(row_blocks) == sent_count + 32'(read_offset))
+  else
+    $error(
+        "%m: hold forwarded for block %0d holds block %0d",
+        sent_count + 32'(read_offset),
+        back_count - 1
     );
 
   // Last block of each slice column that came back on fb and that was
@@ -335,14 +347,16 @@ module sch_enc_nbr_chk
         blk_tag.n - BlockNumW'(QpAhead)
     );
 
+  // The last block of the row above may still wait for its write, since
+  // its item is taken from the hold.
   a_window_at_leave :
   assert property (@(posedge clk) disable iff (!rst_n)
       blk_ready && blk_tag.row != '0 && head_column_ok |->
-      written_any[blk_tag.slice_col] && written_slice[blk_tag.slice_col] == blk_tag.slice &&
-      int'(written_n[blk_tag.slice_col]) >= head_last)
+      back_any[blk_tag.slice_col] && back_slice[blk_tag.slice_col] == blk_tag.slice &&
+      int'(back_n[blk_tag.slice_col]) >= head_last)
   else
     $error(
-        "%m: slice %0d block %0d leaves before its row above is written", blk_tag.slice, blk_tag.n
+        "%m: slice %0d block %0d leaves before its row above is fed back", blk_tag.slice, blk_tag.n
     );
 
   // Every fed-back block is written exactly once, in coding order of its

@@ -21,7 +21,7 @@ module sch_enc_nbr_tb
   localparam int ToBp = 2;
   localparam int ToMp = 3;
   localparam int QpAhead = 8;
-  localparam int FeedbackLatency = 24;
+  localparam int FeedbackLatency = FULL_RATE == 4 ? 28 : 24;
   localparam int EvaluatorPeriod = 4;
   localparam int PhaseCycles = 700;
   localparam int ResetOdds = 9000;
@@ -180,6 +180,7 @@ module sch_enc_nbr_tb
   int unsigned partial_frames = 0;
   int unsigned deferred_writes = 0;
   int unsigned late_items = 0;
+  int unsigned forwarded_items = 0;
   int unsigned held_for_order = 0;
   int unsigned pred_seen           [        8];
   int unsigned rate_misses = 0;
@@ -419,24 +420,31 @@ module sch_enc_nbr_tb
 
   // Slices of six lines are legal at every rate. Mode 3 is a narrow frame of
   // ten blocks a row, where the block above and two to the right lies eight
-  // blocks back, as block n - 8 does for the QP.
+  // blocks back, as block n - 8 does for the QP. Mode 4 is a frame of nine
+  // blocks a row in slices of two block rows at 10 bpp, with the feedback
+  // latency of the whole encoder, where that block comes back just as its
+  // column is needed.
   task automatic full_rate_geometry();
     depth10      = SCH_HAS_10BIT && chance(50);
     bpp          = depth10 ? 10 : (chance(50) ? 6 : 8);
-    spr          = FULL_RATE == 3 ? 2 : MaxSlicesPerRow;
+    spr          = FULL_RATE >= 3 ? 2 : MaxSlicesPerRow;
     slice_blocks = 8;
     case (FULL_RATE)
-      2:       last_blocks = 1;
+      2, 4:    last_blocks = 1;
       3:       last_blocks = 2;
       default: last_blocks = 8;
     endcase
-    pairs      = FULL_RATE == 3 ? 12 : 3;
-    slice_rows = FULL_RATE == 3 ? 4 : 2;
+    pairs      = FULL_RATE == 3 ? 12 : FULL_RATE == 4 ? 2 : 3;
+    slice_rows = FULL_RATE >= 3 ? 4 : 2;
     col_first  = 0;
     col_last   = spr - 1;
     row_first  = 0;
     row_last   = slice_rows - 1;
     content    = $urandom() % 5;
+    if (FULL_RATE == 4) begin
+      depth10 = SCH_HAS_10BIT;
+      bpp     = depth10 ? 10 : 8;
+    end
   endtask
 
   // Legal configurations only, since the model refuses the others
@@ -554,6 +562,7 @@ module sch_enc_nbr_tb
     int             index_of    [longint];
     int             style;
     logic [QpW-1:0] qp_init;
+    logic           partial;
 
     if (FULL_RATE) begin
       full_rate_geometry();
@@ -562,6 +571,7 @@ module sch_enc_nbr_tb
     end else begin
       choose_geometry();
     end
+    partial = col_first != 0 || col_last != spr - 1 || row_first != 0 || row_last != slice_rows - 1;
     qp_init = QpW'(pick(0, int'(qp_max(depth10))));
     if (MODEL) begin
       model_blocks = nbr_model_encode(
@@ -572,7 +582,7 @@ module sch_enc_nbr_tb
           BlockW * slice_blocks,
           2 * pairs,
           int'(qp_init),
-          col_first != 0 || col_last != spr - 1 || row_first != 0 || row_last != slice_rows - 1,
+          partial,
           col_first,
           col_last,
           row_first,
@@ -596,8 +606,7 @@ module sch_enc_nbr_tb
     cfg.fmt.slice_w = DimW'(BlockW * slice_blocks);
     cfg.fmt.last_w = DimW'(BlockW * last_blocks);
     cfg.fmt.slice_h = DimW'(2 * pairs);
-    cfg.win.partial     = col_first != 0 || col_last != spr - 1 || row_first != 0 ||
-        row_last != slice_rows - 1;
+    cfg.win.partial = partial;
     cfg.win.win_col0 = SliceColW'(col_first);
     cfg.win.win_col1 = SliceColW'(col_last);
     cfg.win.win_row0 = SliceRowW'(row_first);
@@ -1083,6 +1092,9 @@ module sch_enc_nbr_tb
     if (rst_n && blk.valid && blk.tag.row != 0 && u_dut.have == 0) begin
       late_items++;
     end
+    if (rst_n && u_dut.forward_go && (u_dut.move || u_dut.have != 2)) begin
+      forwarded_items++;
+    end
   end
 
   task automatic report();
@@ -1101,6 +1113,7 @@ module sch_enc_nbr_tb
       end
     end
     if (above_checked == 0) missing = {missing, " above"};
+    if (FULL_RATE == 4 && forwarded_items == 0) missing = {missing, " forwarded-items"};
     if (MODEL && traced_blocks == 0) missing = {missing, " model-blocks"};
     if (qp_fed_back == 0) missing = {missing, " fed-back-qp"};
     if (missing != "") begin
@@ -1122,8 +1135,8 @@ module sch_enc_nbr_tb
              pred_seen[2], pred_seen[3], pred_seen[4], pred_seen[5], pred_seen[6], pred_seen[7]);
     $display("INFO sch_enc_nbr_tb: %0d blocks from the model's trace", traced_blocks);
     $display(
-        "INFO sch_enc_nbr_tb: %0d windows, %0d narrow blocks, %0d deferred writes, %0d late items, %0d feedbacks held for order",
-        above_checked, narrow_blocks, deferred_writes, late_items, held_for_order);
+        "INFO sch_enc_nbr_tb: %0d windows, %0d narrow blocks, %0d deferred writes, %0d late items, %0d forwarded items, %0d feedbacks held for order",
+        above_checked, narrow_blocks, deferred_writes, late_items, forwarded_items, held_for_order);
     if (errors == 0) begin
       $display("PASS sch_enc_nbr_tb: %0d blocks, %0d frames, %0d resets, %0d stalled cycles",
                checked, frames, resets, stalls);
@@ -1180,7 +1193,8 @@ module sch_enc_nbr_tb
                 rate_misses++;
               end
               // The first block of a frame starts a segment, the slowest case, so
-              // a later block taken later still has lost a clock for good.
+              // a later block taken later still has lost a clock for good. In
+              // mode 4 block row 1 waits for feedback, within the latency bound.
               if (take_index[consumer] == 0) begin
                 first_lateness[consumer] = lateness;
                 first_take[consumer]     = cycle;
@@ -1189,7 +1203,7 @@ module sch_enc_nbr_tb
                     begin
                   jitter_misses++;
                 end
-              end else if (lateness > first_lateness[consumer]) begin
+              end else if (lateness > first_lateness[consumer] && FULL_RATE != 4) begin
                 rate_drifts++;
               end
               jitter_next[consumer] = JITTER != 0 ? $urandom() % (JITTER + 1) : 0;
