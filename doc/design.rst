@@ -323,11 +323,20 @@ into its window slot.
 
 The item of the block ``k`` places after the head comes from the block
 ``C - k`` places before the head, where ``C`` is the coded width in blocks. It
-is read once fewer than ``C - k`` blocks are sent and not yet written back,
-counted over all slice columns, which relies on feedback in coding order. In
-a coded row narrower than three blocks an item comes from the head or a block
-after it, so the read-ahead waits there for feedback. The k context stays in its own 256x48 macro, which is
-read once for each head and written once for each fed-back block.
+is fetched once fewer than ``C - k`` blocks are sent and not yet fed back,
+counted over all slice columns, which relies on feedback in coding order. An
+item from an older block than the last fed-back one is read from the RAM,
+where its write has ended, since pulses are four clocks apart and a write
+ends at most four clocks after its pulse. An item from the last fed-back
+block is taken from the hold register instead, which holds exactly that
+block's two lines. A frame under 80 pixels wide needs this, because there the
+block an item comes from is fed back only just before the item is needed,
+and waiting for its write would cost the clocks of a block now and then
+(``make run-tb_throughput_72`` fell to 3.99343 pixels a clock without it).
+In a coded row narrower than three blocks an item comes from the head or a
+block after it, so the read-ahead waits there for feedback. The k context stays in its own 256x48 macro. It is read once for
+each head, once the k of the block above is written, and written in the
+first clock of each line write.
 
 The unit synthesized alone through its layout wrapper gives the figures in
 the following table (``make synth`` with ``SYNTH_TOP=sch_enc_nbr_pnr``).
@@ -337,9 +346,9 @@ Figure              One RAM a line  Read two ahead
 ==================  ==============  ==============
 Macros              9               5
 Registers           6,984           6,165
-Cells               46,233          41,976
-Area (mm²)          1.97            1.30
-Slack at 12.5 ns    +0.03 ns        +0.05 ns
+Cells               46,233          43,098
+Area (mm²)          1.97            1.31
+Slack at 12.5 ns    +0.03 ns        +0.25 ns
 ==================  ==============  ==============
 
 6 Frame Sequencing
