@@ -146,10 +146,11 @@ inside the design and are flattened in ``sch_top``.
 Both pipelines run at four pixels per clock. The encoder works at one block
 per four clocks. The ring of the ingest alternates write and read slots, and
 the block reader sends the two words of a block on consecutive read slots.
-The neighbourhood store offers a block three clocks after it reaches its
-head, four at a segment start, once the blocks it depends on have been fed
-back: block n - 8 of its slice for the QP, and the blocks of the row above
-that its window and k reach. The nearest of these lies at least ``C - 2``
+The neighbourhood store reads the row above two blocks ahead of its head
+(section 5.1) and offers a block three clocks after it reaches its head, or
+five when a write-back holds the read, once the blocks it depends on have
+been fed back: block n - 8 of its slice for the QP, and the blocks of the row
+above that its window and k reach. The nearest of these lies at least ``C - 2``
 blocks back in coding order, where ``C`` is the frame width in blocks, so
 only a frame under 80 pixels wide waits for them, whatever its slices.
 
@@ -243,8 +244,7 @@ listed in the following table.
 Store              Unit            Words x width  Macros
 =================  ==============  =============  ==============================
 Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Line P0 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Line P1 above      neighbourhood   256 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
@@ -258,9 +258,7 @@ A word of the line ring, of the lines above and of the raster ring holds
 eight YCoCg pixels of 32 bits, which is one line of a block. The line ring
 holds two lines of the widest frame plus 32 words. The stores indexed by block
 column are rounded up to a power of two, so that no address leaves the RAM,
-also from a random start state. The neighbourhood store keeps one RAM per line
-above, because the first block of a segment reads three columns of both lines
-while the decision writes back, which one RAM could not serve in four clocks. The raster ring holds three lines, because line 1
+also from a random start state. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
 A line of the read buffer holds two beats. A word of the k context holds the
@@ -268,6 +266,90 @@ k of every component and group of one block column of the frame. The mux
 context RAM is addressed by the slice column and the word of the context,
 nine 64-bit words to a column in a block of 16, and the parser's context RAM
 in the same way with ten words.
+
+5.1 Neighbourhood Store
+-----------------------
+
+The neighbourhood store keeps the line pair above in one RAM of 512 words of
+256 bits, with line 0 of block column ``x`` at word ``2x`` and line 1 at word
+``2x + 1``. The RAM is tiled from four 512x64 macros. The line pair of a
+1920-pixel frame is 240 columns of 512 bits, or 122,880 bits, and four 512x64
+macros (131,072 bits) are the fewest that hold it.
+
+Each block of block row 1 or later needs one column of the row above that no
+earlier block has read, and its reconstruction is written back over its own
+column once the decision has fed it back. At one block per four clocks the
+store must therefore serve one column read and one column write of 512 bits
+in every four clocks, which is 256 bits a clock. The macros are single-port,
+so each port moves at most one 64-bit word a clock, and four ports are the
+fewest that carry this.
+
+The arrangements that were considered are compared in the following table.
+The last two columns give the port clocks that the worst block needs, of the
+four it has, when a segment start reads its own columns ``c`` to ``c + 2``
+and when every block reads one column ahead.
+
+=============================  ======  ======  ===========  ===========
+RAM (macros)                   Macros  Bits a  Own reads    One read
+                                       clock   (clocks)     (clocks)
+=============================  ======  ======  ===========  ===========
+256 x 256 per line (512x64)    8       512     4            2
+512 x 256 (512x64)             4       256     8            4
+1024 x 128 (1024x64)           2       128     16           8
+256 x 528 (256x48)             11      528     4            2
+=============================  ======  ======  ===========  ===========
+
+Four 512x64 macros are the fewest that serve a block in four clocks, and
+only when every block makes exactly one read. The store therefore reads
+ahead. Every block in coding order owns one item, the column of the row
+above at its own position, and the head reads the item of the block two
+after it. A segment start then finds its first two columns in the window,
+read by the last two blocks before it, which would otherwise have read
+columns past the end of their own slice. Items of block row 0 take no read.
+At the end of a coded row the read-ahead continues at the first coded
+column of the next block row, found from the format and window registers.
+Items past the end of a slice row are read by the blocks that own them,
+because the next frame can have other rows.
+
+A read or write takes two clocks, line 0 first. A fed-back block is kept in
+a hold register and written from there. It lets a read go first only in its
+first clock, so its write starts within three clocks of the feedback pulse
+and ends before the next one, which the decision launches at least four
+clocks later. The head's item and the item of the next block are kept in the
+window, and the item read for the block after that waits in a 256-bit stage
+register for line 0 and on the RAM outputs for line 1 until the head moves.
+When a dependency holds an item back, it is read late and placed straight
+into its window slot.
+
+The item of the block ``k`` places after the head comes from the block
+``C - k`` places before the head, where ``C`` is the coded width in blocks. It
+is fetched once fewer than ``C - k`` blocks are sent and not yet fed back,
+counted over all slice columns, which relies on feedback in coding order. An
+item from an older block than the last fed-back one is read from the RAM,
+where its write has ended, since pulses are four clocks apart and a write
+ends at most four clocks after its pulse. An item from the last fed-back
+block is taken from the hold register instead, which holds exactly that
+block's two lines. A frame under 80 pixels wide needs this, because there the
+block an item comes from is fed back only just before the item is needed,
+and waiting for its write would cost the clocks of a block now and then
+(``make run-tb_throughput_72`` fell to 3.99343 pixels a clock without it).
+In a coded row narrower than three blocks an item comes from the head or a
+block after it, so the read-ahead waits there for feedback. The k context stays in its own 256x48 macro. It is read once for
+each head, once the k of the block above is written, and written in the
+first clock of each line write.
+
+The unit synthesized alone through its layout wrapper gives the figures in
+the following table (``make synth`` with ``SYNTH_TOP=sch_enc_nbr_pnr``).
+
+==================  ==============  ==============
+Figure              One RAM a line  Read two ahead
+==================  ==============  ==============
+Macros              9               5
+Registers           6,984           6,165
+Cells               46,233          43,098
+Area (mm²)          1.97            1.31
+Slack at 12.5 ns    +0.03 ns        +0.25 ns
+==================  ==============  ==============
 
 6 Frame Sequencing
 ==================
@@ -364,28 +446,38 @@ Open columns           One bit per slice column, set while its slice runs
 SRAM word              64 bits, address ``{slice column, word}``
 =====================  =====================================================
 
-7.3 Balance FIFOs
------------------
+7.3 Word queues
+---------------
 
-A step fires only when its context is in a bank and each of the four balance
-FIFOs and the segment FIFO has room. It pushes the words each substream
-completed, with their slot numbers, into that substream's balance FIFO
-(sixteen entries). A segment start pushes a record into the segment FIFO
-(eight entries) with the restart slot, which is the lower of the next slot
-and the oldest waiting component slot, and a segment end pushes one with the
-next slot. The FIFOs let the substreams run unevenly against the write
-combiner.
+A step fires only when its context is in a bank, each of the four word queues
+has room for the three items that one step can push, and the segment FIFO has
+room. Each word that a substream completed is pushed with its slot number as
+one item into that substream's queue (24 items for each component, eight for
+the header). A segment end marks the last item it pushes, or pushes an item
+without a word when the substream completed none. A segment start pushes a
+record into the segment FIFO (eight entries) with the restart slot, which is
+the lower of the next slot and the oldest waiting component slot, and a
+segment end pushes one with the next slot. The queues let the substreams run
+unevenly against the write combiner.
 
 A step completes at most two words of a component, because a chunk is at
-most 88 bits, so each port of the combiner drains two words a clock. At
-slice end the waiting slots leave with the step, and an entry can then hold
-three words of a component. The port places such an entry over two clocks,
-two words and then one. The
-depths cover the slice order. The segment of a narrow last slice cannot close
-until the bank of the slice before it has flushed, and the steps of the next
-segment wait in the FIFOs meanwhile. With four-entry FIFOs and one word a
-clock, a run of Co-heavy blocks at the cost cap held the coder for up to
-12,423 clocks of a 1920x1080 frame of 1912-pixel slices
+most 88 bits, so each port of the combiner takes up to two items a clock.
+The second is taken only with the first and only from the same segment. At
+slice end the waiting slots leave with the step, and a step can then push
+three words of a component. Items move toward the head of their queue, so the
+two items that a port reads come from flops and not through a read
+multiplexer.
+
+The queues hold words rather than steps. A FIFO of steps must give every
+entry the room of the three words of a slice end, although most steps
+complete one word or none. Sixteen such entries of 210 bits take 3,360 flops
+and hold sixteen steps, while 24 items of 71 bits take 1,704 flops and hold
+eleven steps at the largest Co chunk and more at smaller ones. The depths
+cover the slice order. The segment of a narrow last slice cannot close until
+the bank of the slice before it has flushed, and the steps of the next
+segment wait in the queues meanwhile. With four-entry FIFOs of steps and one
+word a clock, a run of Co-heavy blocks at the cost cap held the coder for up
+to 12,423 clocks of a 1920x1080 frame of 1912-pixel slices
 (``tb_throughput_1912``).
 
 7.4 Line windows
@@ -431,12 +523,12 @@ lines between it and the highest slot placed before it.
 =====================================  ================  =====================
 Result                                 mux_chroma_short  mux_chroma_min_header
 =====================================  ================  =====================
-Full bursts                            144               144
-Early bursts                           0                 0
-Short bursts                           5                 32
+Full bursts                            142               144
+Early bursts                           1                 0
+Short bursts                           4                 32
 Clocks with a step held                0                 0
-Deepest Co balance FIFO (16 entries)   8                 8
-Header word lag, most (lines)          9                 30
+Deepest Co word queue (24 items)       7                 7
+Header word lag, most (lines)          10                30
 Y or Cg word lag, most (lines)         4                 4
 =====================================  ================  =====================
 
@@ -462,12 +554,14 @@ the input of a 1912x2 slice frame (``make run-tb_throughput_1912``).
 
 At slice end the window zeroes the rest of the last line. The beats from the
 first one that holds no byte below the next slot up to the end of the slice
-region go into the zero queue (32 entries), which cuts them into 16-beat
-``WrZero`` commands. The agent writes those beats as zeros with every strobe
-set, so no data crosses the write interface. A fill is sent whenever no
-data burst waits and the agent has write slots for it (section 7.7). The row
-mark (``WrRowEnd``) waits for the last short
-burst, so that it follows every write of the row, and the frame mark
+region go into the zero queue, which cuts them into 16-beat ``WrZero``
+commands. An entry holds only the first beat of its fill, and the count of
+beats is taken from the slice size when the entry reaches the head. The
+queue holds 256 entries in one SRAM (section 7.9). The agent writes the beats
+of a fill as zeros with every strobe set, so no data crosses the write
+interface. A fill is sent whenever no data burst waits and the agent has
+write slots for it (section 7.7). The row mark (``WrRowEnd``) waits for the
+last short burst, so that it follows every write of the row, and the frame mark
 (``WrFrameEnd``) follows the last row mark. After its flush a bank pushes
 only the fill and marks that its segment ends, one a clock, and the next
 segment end may close the other bank in the clock of the last push. A slice
@@ -526,8 +620,8 @@ cycles and the address stages, about 77 clocks in all. At most two full data
 bursts are then outstanding, and the two slots of the reserve take them, or
 one burst split at 4 KB. Between fills data takes every slot that comes free.
 A wait for a slot is covered by the window and the beat queue, which together
-hold 32 beats, about 100 clocks of input at the highest rate, so the balance
-FIFOs do not fill. The argument counts full bursts. Flush bursts come once per
+hold 32 beats, about 100 clocks of input at the highest rate, so the word
+queues do not fill. The argument counts full bursts. Flush bursts come once per
 segment, and slices narrow enough to end a segment more often than once in 77
 clocks end a slice, and send its fill, only once per slice height. Their rate
 is shown by ``tb_throughput_64`` and ``tb_throughput_72`` instead.
@@ -550,6 +644,45 @@ partial products of slice index and slice size, the beat address from
 FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
 bursts are outstanding. Write data passes a two-entry FIFO, and the write
 responses count the completed bursts and return the slots (section 7.7).
+
+7.9 Storage
+-----------
+
+The stores of the mux are given in the following table, with their sizes in
+bits from the widths and depths of the RTL and the most entries that one
+clock writes and reads.
+
+=========================  ======  ===================  ===================  ==========
+Store                      Bits    Written per clock    Read per clock       Held in
+=========================  ======  ===================  ===================  ==========
+Step register              350     one step             whole step           flops
+Context banks (three)      1,590   one bank             one bank             flops
+Context store              32,768  one 64-bit word      or one 64-bit word   SRAM
+Header word queue          568     three items          two items            flops
+Component word queues      5,112   three items each     two items each       flops
+Segment FIFO               416     one entry            one entry            flops
+Line windows (two)         7,840   eight words          eight words          flops
+Zero queue                 12,032  one entry            or one entry         SRAM
+Zero chunk                 66      one entry            one entry            flops
+Command queue              102     one command          one command          flops
+Beat queue                 1,160   one beat             one beat             flops
+=========================  ======  ===================  ===================  ==========
+
+A step reads and rewrites a whole 530-bit context in its clock, and the ports
+write up to eight words into a window and take two items from each queue, so
+these stores stay in flops. The context store is written back and read one
+word a clock by the job of section 7.2, and sits in a 512x64 SRAM behind
+``sch_ram_sp``. The zero queue sits in a 256x48 SRAM behind the same
+wrapper. Its pushes come at most three in a row, after a flush, and each
+entry is read once, so a read that waits behind a push costs a clock only in
+the background of the data bursts. The macro takes
+about the area of the 32 entries of flops that it replaces. The segment FIFO
+and the command and beat queues also take one entry in and one out a clock,
+but their entries are wider than 48 bits, so each would need two or more
+macros, far larger than its flops. Each of them holds less than the 4096
+bits that ``sch_ram_sp`` keeps in flops (section 5), and behind the wrapper
+it would stay flops and need a second bank for a read and a write in one
+clock.
 
 8 Read Path
 ===========
