@@ -41,10 +41,13 @@ export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(ma
 # The units bring thousands of ports out, so pins may take every track. Where
 # pins on every track of the left and right edges crowd, the router leaves
 # Metal2 spacing faults at them, so the widest units keep every other track
-# free, and the decision unit gets a larger core to hold its pins.
-PNR_UTILIZATION_sch_decide = 25
-PNR_PIN_TRACKS_sch_decide  = 2
-PNR_PIN_TRACKS_sch_ev_dpcm = 2
+# free, and the decision unit and the neighbour store get a larger core to hold
+# their pins.
+PNR_UTILIZATION_sch_decide  = 25
+PNR_UTILIZATION_sch_enc_nbr = 14
+PNR_PIN_TRACKS_sch_decide   = 2
+PNR_PIN_TRACKS_sch_enc_nbr  = 2
+PNR_PIN_TRACKS_sch_ev_dpcm  = 2
 
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 export PLACE_DENSITY    ?= 0.60
