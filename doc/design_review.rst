@@ -284,3 +284,160 @@ following table.
        memory of 200 cycles while data arrives),
        ``formal-sch_fm_agent.outstanding``,
        ``formal-sch_fm_agent.zero_credit``
+
+6 Review of the Storage Cuts
+============================
+
+Four units were restructured to cut storage: the neighbourhood store now
+reads the line pair above two blocks ahead from one RAM of four macros, the
+mux queues words one item each and keeps its zero queue in SRAM, the
+block-prediction evaluator holds each block once in one of two slots, and
+the parser writes its segment-end context straight into its bank. A reviewer
+worked these through from the Schorl-FBC Design Description, the Schorl-FBC
+Interface Datasheet and the Schorl-FBC Slice Format, with the Schorl-FBC Test
+Plan for test names only. The RTL was not read, and no test was run.
+
+Several cases held. The store's port carries one read and one write-back of
+512 bits in every four clocks, and no column is overwritten before the last
+block that needs it has read it. Coded rows of one and two blocks, which a
+partial update of an 8-pixel last slice gives, wait for feedback without a
+deadlock. A slice size or format change cannot reach the fills of a frame,
+because the next SOF waits for that frame's last write response. A reset in
+mid-frame leaves nothing that a later frame reads. The parser's slice switch
+with an 8-pixel last slice still finds each context in time. The findings are
+listed in the following table. Counts marked as estimates come from the
+figures of the design description and were not simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - N1
+     - Neighbourhood store. At full rate a head arrives at clock ``H`` and its
+       read-ahead item is read at ``H`` and ``H + 1``, so the write-back of a
+       block fed back meanwhile has only ``H + 2`` and ``H + 3`` left in the
+       four clocks. Line 1 of the item stays on the RAM outputs through these
+       two write clocks until the head moves at ``H + 4``. The description does
+       not say that ``sch_ram_sp`` keeps its read data through write and idle
+       clocks. The IHP macro writes through when its read enable is set with
+       the write, and a wrapper or memory model that does so hands the
+       write-back line to the evaluators as line 1 of the item. The zero queue
+       reads each entry once while pushes take its port, so it relies on the
+       same rule unless its head is registered, which the description does not
+       state either.
+     - minor
+     - open
+     - none yet
+   * - N2
+     - Neighbourhood store, 64-pixel frame (``C = 8``), where an item is taken
+       from the hold. Block L is fed back at ``P`` and the next block at
+       ``P + 4``, and the hold takes the next block at the end of ``P + 4``. An
+       item of L fetched in ``P + 4`` is forwarded if L still counts as the
+       last fed-back block in that clock. If the two lines leave the hold in
+       two clocks, as from the RAM, line 0 comes from L and line 1 from the
+       next block. The description gives neither the clock from which a pulse
+       counts as fed back nor the clocks in which a forwarded item leaves the
+       hold.
+     - minor
+     - open
+     - none yet
+   * - W1
+     - Mux word queues, estimate. A 1920x1080 frame at 10 bpp has 1912x2 slices
+       beside an 8-pixel slice. In every block row, Co carries full-range noise
+       with Y and Cg flat over blocks 0 to 36 and 200 to 238 of the wide slice.
+       DPCM codes these blocks in about 386 bits, under the cost cap, with
+       2-bit headers and Co groups near 88 bits. Rule 2 allows both runs, since
+       the flat blocks in between cost 36 bits. The header and Y words of the
+       wide slice lag, so runs with two unfilled slots wait until a word lies
+       beyond the window, and its bank can hold ten lines (30 beats) at segment
+       end. That flush leaves at one beat a clock, behind up to 16 beats of a
+       fill of the 8-pixel slice of the row before. The 8-pixel segment runs
+       four steps in the other bank and cannot close before the flush and its
+       pushes end, so the next segment finds no bank for up to about 44 steps.
+       At 1.6 to 1.8 Co words a step the Co queue refuses a step after 21
+       items, which is eleven to thirteen steps. With a ten-line backlog the
+       coder is held for roughly 15 to 30 clocks, and with seven lines still
+       for several, in each of the 540 slice rows. The ingest ring has 32 spare
+       words (64 clocks of input), and the encoder never runs ahead of its
+       input to win clocks back, so the input falls below four pixels per
+       clock. The sixteen step entries before the change held 16 steps, so
+       neither depth was set from this wait.
+     - serious
+     - open
+     - none yet
+   * - W2
+     - Mux zero fill. A 64x6 slice at 8 bpp has ``B = 3072`` and a region of 24
+       beats. When its next slot at slice end is 62 or more, beat 23 holds data
+       and no zero beat is left. Rule 2 lets the slice spend up to
+       ``B - T = 2577`` bits, and with the fills assigned ahead at its end its
+       slots can reach 62. Since an entry now holds only its first beat and the
+       count is derived at the head, an entry pushed for such a slice would
+       give a command of no beats. The description does not say that such a
+       slice queues no fill and that its row mark still follows.
+     - minor
+     - open
+     - the mux checker's assertion that no fill of zero beats is queued
+       (Schorl-FBC Test Plan, section 6.1)
+   * - W3
+     - Mux proofs. The Schorl-FBC Test Plan, sections 6.2 and 6.4, still gives
+       the zero queue a depth of 32, whose FIFO is proven on its own at that
+       depth, and calls the balance FIFOs ``sch_fifo`` instances of depth 4.
+       The zero queue now holds 256 entries in SRAM, and the word queues are
+       shifting queues of 24 and 8 items, so neither is covered by the FIFO
+       proof. The zero queue is proven only at depths 2 and 4, and the word
+       queues by no proof. The design description, section 12, still says that
+       the mux holds four balance FIFOs of sixteen entries.
+     - minor
+     - open
+     - ``formal-sch_mux_zero`` (depths 2 and 4), the word queue model of the
+       mux checker
+   * - B1
+     - Block-prediction evaluator. After an idle spell the store offers three
+       blocks back to back. Section 3 of the description still has the
+       evaluator take each block into a skid whenever it is empty, the third
+       after five clocks, and count its 11 clocks from the move out of the
+       skid. Section 12.2 has no skid, takes the third block after eight clocks
+       and counts 11 clocks from the search start. Section 12 still describes
+       two copies of the search window and a skid. A checker or testbench built
+       from section 3 fails on the evaluator as described in section 12.2.
+     - minor
+     - open
+     - none yet
+   * - B2
+     - Block-prediction evaluator, candidate held by the decision. Block N
+       waits in the output register, block N + 1 is in the residual register
+       and has passed the quantizer stage, so its slot is free, and block N + 3
+       is taken into that slot. The ready of the candidate enables only the
+       residual and output registers. If the quantizer stage loads in every
+       clock, it rebuilds N + 1 from the source pixels of N + 3 in the slot.
+       The description does not say what loads the quantizer and distortion
+       registers once per block.
+     - minor
+     - open
+     - none yet
+   * - D1
+     - Parser context store. Section 8.3 now writes the segment-end context
+       into its bank in the step clock, while section 12 says that the write
+       was taken one clock late to move the context out of the bank's path.
+       Before the write was delayed, the flat run of ``make synth`` reported
+       this path, from the running context into a bank, as the design's latest,
+       with 0.01 ns to spare. No synthesis figure after the change is given,
+       and the parser has not been laid out.
+     - minor
+     - open
+     - none yet (``make synth``)
+   * - D2
+     - Parser fetch. A 72x6 slice at 6 bpp has ``B = 2592`` and a region of 21
+       beats, so its last line holds one beat. With two or more slices per row
+       the fetch never picks a column twice in a row, so the next beat to land
+       belongs to another column. The description does not say how the line
+       register, which now holds the first beat of a line in its low half,
+       completes or writes a line of one beat at slice end.
+     - minor
+     - open
+     - none yet
