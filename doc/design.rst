@@ -112,9 +112,11 @@ Interface         From              To              Transfer unit and rate
 ``sch_fb_if``     decision          neighbourhood   One decided block per pulse, with its
                                                     reconstruction, the k it leaves and the
                                                     QP of block n + 8, no ready
-``sch_cand_if``   evaluators        decision        One candidate per block and mode
-                                                    (offered flag, distortion, cost, code,
-                                                    reconstruction)
+``sch_cand_if``   evaluators        decision        One candidate per block and mode: offered
+                                                    flag, distortion and cost with a valid and
+                                                    ready handshake; code and reconstruction
+                                                    held by the evaluator until a release
+                                                    pulse at offset 4 (section 11.5)
 ``sch_loop_if``   decision and      each other      Launch, decision of the block before and
                   DPCM evaluator                    left neighbours, DPCM result at a fixed
                                                     offset, no handshake (section 11)
@@ -912,8 +914,9 @@ parser parses block-prediction blocks alike in every build. Both parameters can 
 -------------
 
 The DPCM evaluator and the decision run every block through one fixed
-schedule. The decision launches a block when the non-DPCM candidates of the
-block are held in its banks, the evaluator holds the block's neighbourhood,
+schedule. The decision launches a block when the cost and distortion of
+every non-DPCM candidate of the block are in its banks or arrive in the
+launch clock (section 11.5), the evaluator holds the block's neighbourhood,
 the code queue has room for the block and every block still in flight, and
 the last launch is at least four clocks old. Offsets count from the clock
 after the launch. A launched block never stalls, so every value of a block is
@@ -934,9 +937,12 @@ Offset  DPCM evaluator                              Decision
         2 and 3                                     tie order; U and room for both choices
                                                     of the block before
 3       Line 0, columns 6 and 7; line 1, columns    Best non-DPCM candidate W for both choices,
-        4 and 5                                     column 7 of each to the evaluator
+        4 and 5                                     column 7 of each, read from the
+                                                    evaluators' holds, to the evaluator
 4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
-                                                    the room; candidate banks freed
+                                                    the room; code and reconstruction of W
+                                                    copied from its hold; release pulse to
+                                                    every candidate; candidate banks freed
 5       Lengths and distortion of the last          None
         columns, hypothesis of the block selected
 6       Result held for the decision                lambda R of DPCM, rules 1 and 2 and cost
@@ -951,8 +957,9 @@ At full rate the next block launches at offset 3, so its offset 0 is offset 4
 of the block before. The evaluator holds up to four blocks in its queue,
 because it takes a block together with the other evaluators and starts it
 only once their candidates are in, up to 12 clocks later. Each non-DPCM
-candidate has two banks, used by alternate blocks, and the code queue holds
-four blocks. The feedback pulse of a block comes at most 12 clocks after the
+candidate has two banks of offered flag, cost and distortion, used by
+alternate blocks, its code and reconstruction wait in the evaluator
+(section 11.5), and the code queue holds four blocks. The feedback pulse of a block comes at most 12 clocks after the
 arrival of its last non-DPCM candidate, unless the block before leaves later
 than eight clocks after that arrival, and then four clocks after the pulse of
 the block before. A full code queue delays the launch.
@@ -1041,6 +1048,86 @@ Clocks per block at full rate       4 (target 4)    ``make run-loop_rate``
 Feedback after the last candidate   at most 11      ``make run-loop_rate``
                                     (target 12)
 ==================================  ==============  ======================
+
+11.5 Candidate Hand-off
+-----------------------
+
+The decision needs only the offered flag, cost and distortion of a candidate
+to rank it. Code and reconstruction are needed for column 7 of W at offset 3
+and for the copy of W at offset 4, and never for a losing candidate, so they
+are not copied into the decision. ``sch_cand_if`` therefore carries two
+parts.
+
+* Score: ``valid``, ``ready``, ``tag``, ``qp``, ``offered``, ``distortion``
+  and ``cost``, one valid and ready transfer per block and candidate in
+  block order, as before. The decision takes it into one of two banks (the
+  midpoint and two-color candidates first into queues of two scores).
+* Payload: ``code`` and ``recon`` driven by the evaluator, and ``release``
+  driven by the decision. ``code`` and ``recon`` show the payload of the
+  oldest candidate whose score the decision has taken and not yet released.
+  They must hold it from the second clock after the later of its score
+  transfer and the release of the candidate before, until its own release.
+  ``release`` is a one-clock pulse at offset 4 of every launched block, on
+  every present non-DPCM candidate, offered or not, and is never given for a
+  candidate that has not been taken. Absent candidates see it low.
+
+Each evaluator keeps its output register and adds one shared hold stage
+(``sch_cand_hold``) behind it. The output register offers its score as soon
+as the candidate is complete. Once the score is taken and the hold is empty
+or released in the same clock, the payload moves into the hold, and the
+output register may load the next candidate at that edge. Until then the
+output register keeps the candidate and stalls the evaluator, as a full bank
+did before. The hold keeps the payload until ``release``. The transform and
+block-prediction evaluators therefore hold at most two payloads, in the
+output register and in the hold, where there were three before (the output
+register and two banks). The midpoint evaluator keeps its compact output
+register (pixels, rate, flat flag, map and second color) and a hold of four
+compact entries, which covers the two queued and the two banked scores of
+each of its candidates. Its midpoint and two-color codes and
+reconstructions are formed from the head of the hold, as they were from the
+output register. Its payload moves when both scores are taken, and both
+candidates are released together. The decision's own payload copies are
+then only W from offset 4 to 8, the code queue and the ``rec`` register.
+The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
+
+The payload of block N is in its hold from offset 2 at the latest: its score
+is taken no later than the launch clock, and block N - 1 is released at its
+offset 4, at most offset 1 of block N, so the move is at most one clock
+after both. It stays until the release at offset 4, so offsets 3 and 4 read
+block N.
+
+At full rate the transform evaluator sets the pace of the hold. The release
+of block N at its offset 4 (clock L + 5, with the launch at L) moves block
+N + 1 into the hold, and Y, Co and Cg of block N + 2 land in the output
+register at clocks L + 5 to L + 7, so its score is offered at L + 8, the
+clock in which block N + 2 must launch. A candidate whose score is taken in
+the launch clock therefore counts as present for the launch; its bank is
+written at the launch edge and read from offset 0. This holds for the
+transform and block-prediction candidates, while the midpoint and two-color
+scores come from their queues, which run ahead. The block-prediction output
+register loads in one clock, so its score is offered at L + 6. Launches thus
+stay four clocks apart, and the loop of section 11.2 is untouched: the
+decision of block N - 1 is still registered at its offset 7 and reaches the
+evaluator at offset 4 of block N.
+
+The cases that bend the schedule behave as follows.
+
+* A late candidate or one out of step with the others only delays the launch,
+  as before. Its payload moves at most one clock after its score is taken.
+* A full code queue delays the launch, and with it the release, so the
+  evaluators stall on full output registers as they did on full banks.
+* The midpoint evaluator's hold has four entries, as many as the scores the
+  decision can hold for it, so a taken score always finds room for its
+  payload.
+* A reset clears the scores, banks, holds and offsets of every unit in the
+  same clock. A block launched before the reset is never released after it,
+  and a hold holds nothing after it.
+
+The decision's checker asserts that ``code`` and ``recon`` stay stable from
+offset 3 to the release, that every release follows a taken score and
+comes one per block and candidate at offset 4, and that every score taken is
+released before its candidate's next-but-one score is offered. The hold
+stage's checker asserts the move and release rules above.
 
 12 Size and Timing
 ==================
