@@ -4,6 +4,7 @@ rtl/sch_xform_pkg.sv
 rtl/sch_ram_sp.sv
 rtl/sch_fifo.sv
 rtl/sch_skid.sv
+rtl/sch_cand_hold.sv
 rtl/sch_axis_if.sv
 rtl/sch_axi_if.sv
 rtl/sch_apb_if.sv

@@ -9,8 +9,12 @@ interface sch_cand_if
     input logic rst_n
 );
 
-  // One transfer per block and candidate, in block order. A candidate that
-  // the block cannot use still transfers, with offered low.
+  // Score: one transfer per block and candidate, in block order. A candidate
+  // that the block cannot use still transfers, with offered low.
+  // Payload: code and recon show the oldest candidate whose score has been
+  // taken and which is not yet retired, from the second clock after the later
+  // of its transfer and the retire before, until its own retire. The decision
+  // retires each taken candidate once, at offset 4 of its block (section 11.5).
   logic                  valid;
   logic                  ready;
   sch_tag_t              tag;
@@ -20,6 +24,7 @@ interface sch_cand_if
   logic      [CostW-1:0] cost;
   sch_code_t             code;
   sch_blk_t              recon;
+  logic                  retire;
 
   modport src(
       output valid,
@@ -30,7 +35,8 @@ interface sch_cand_if
       output cost,
       output code,
       output recon,
-      input ready
+      input ready,
+      input retire
   );
   modport dst(
       input valid,
@@ -41,7 +47,8 @@ interface sch_cand_if
       input cost,
       input code,
       input recon,
-      output ready
+      output ready,
+      output retire
   );
   modport mon(
       input valid,
@@ -52,7 +59,8 @@ interface sch_cand_if
       input cost,
       input code,
       input recon,
-      input ready
+      input ready,
+      input retire
   );
 
 endinterface

@@ -120,15 +120,19 @@ module sch_decide
   // Candidate banks
   // ===========================================================================
 
-  // Each candidate has two banks, used by alternate blocks, so that the next
-  // block's candidates can arrive while a block is being decided. A bank is
-  // freed at offset 4, once the block's best non-DPCM candidate is copied.
-  // The DPCM candidate comes over the loop interface, so its slot is unused.
+  // Each candidate has two banks of its score (offered flag, distortion and
+  // cost), used by alternate blocks, so that the next block's scores can
+  // arrive while a block is being decided. A bank is freed at offset 4, once
+  // the block's best non-DPCM candidate is copied. Code and reconstruction
+  // stay in the evaluator, which shows those of the oldest candidate not yet
+  // retired, and each candidate is retired at offset 4 (section 11.5). The
+  // DPCM candidate comes over the loop interface, so its slot is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [Cands-1:0] in_valid;
   logic      [Cands-1:0] in_offered;
   /* verilator lint_on UNUSEDSIGNAL */
   logic      [Cands-1:0] in_ready;
+  logic      [Cands-1:0] retire;
   sch_tag_t              in_tag       [Cands];
   logic      [  QpW-1:0] in_qp        [Cands];
   logic      [DistW-1:0] in_distortion[Cands];
@@ -145,6 +149,7 @@ module sch_decide
   assign in_code[CandXform]       = xform.code;
   assign in_recon[CandXform]      = xform.recon;
   assign xform.ready              = in_ready[CandXform];
+  assign xform.retire             = retire[CandXform];
 
   assign in_tag[CandBp]           = bp.tag;
   assign in_qp[CandBp]            = bp.qp;
@@ -155,19 +160,21 @@ module sch_decide
   assign in_code[CandBp]          = bp.code;
   assign in_recon[CandBp]         = bp.recon;
   assign bp.ready                 = in_ready[CandBp];
+  assign bp.retire                = retire[CandBp];
+  assign mid.retire               = retire[CandMid];
+  assign two.retire               = retire[CandTwo];
 
   // The midpoint evaluator finishes a block well before the transform does,
-  // so its two candidates wait in queues of their own. Without them the
-  // midpoint evaluator would hold the neighbourhood store's fork while both
-  // banks are taken.
+  // so the scores of its two candidates wait in queues of their own, and
+  // their payloads in the evaluator's hold. Without them the midpoint
+  // evaluator would hold the neighbourhood store's fork while both banks are
+  // taken.
   typedef struct packed {
     sch_tag_t         tag;
     logic [QpW-1:0]   qp;
     logic             offered;
     logic [DistW-1:0] distortion;
     logic [CostW-1:0] cost;
-    sch_code_t        code;
-    sch_blk_t         recon;
   } cand_entry_t;
 
   cand_entry_t mid_entry;
@@ -182,7 +189,7 @@ module sch_decide
       .rst_n    (rst_n),
       .in_valid (mid.valid),
       .in_ready (mid.ready),
-      .in_data  ({mid.tag, mid.qp, mid.offered, mid.distortion, mid.cost, mid.code, mid.recon}),
+      .in_data  ({mid.tag, mid.qp, mid.offered, mid.distortion, mid.cost}),
       .out_valid(in_valid[CandMid]),
       .out_ready(in_ready[CandMid]),
       .out_data (mid_entry),
@@ -197,7 +204,7 @@ module sch_decide
       .rst_n    (rst_n),
       .in_valid (two.valid),
       .in_ready (two.ready),
-      .in_data  ({two.tag, two.qp, two.offered, two.distortion, two.cost, two.code, two.recon}),
+      .in_data  ({two.tag, two.qp, two.offered, two.distortion, two.cost}),
       .out_valid(in_valid[CandTwo]),
       .out_ready(in_ready[CandTwo]),
       .out_data (two_entry),
@@ -210,16 +217,16 @@ module sch_decide
   assign in_offered[CandMid]     = mid_entry.offered;
   assign in_distortion[CandMid]  = mid_entry.distortion;
   assign in_cost[CandMid]        = mid_entry.cost;
-  assign in_code[CandMid]        = mid_entry.code;
-  assign in_recon[CandMid]       = mid_entry.recon;
+  assign in_code[CandMid]        = mid.code;
+  assign in_recon[CandMid]       = mid.recon;
 
   assign in_tag[CandTwo]         = two_entry.tag;
   assign in_qp[CandTwo]          = two_entry.qp;
   assign in_offered[CandTwo]     = two_entry.offered;
   assign in_distortion[CandTwo]  = two_entry.distortion;
   assign in_cost[CandTwo]        = two_entry.cost;
-  assign in_code[CandTwo]        = two_entry.code;
-  assign in_recon[CandTwo]       = two_entry.recon;
+  assign in_code[CandTwo]        = two.code;
+  assign in_recon[CandTwo]       = two.recon;
 
   assign in_tag[CandDpcm]        = '0;
   assign in_qp[CandDpcm]         = '0;
@@ -237,8 +244,6 @@ module sch_decide
   logic      [Banks-1:0] bank_offered   [Cands];
   logic      [DistW-1:0] bank_distortion[Cands] [Banks];
   logic      [CostW-1:0] bank_cost      [Cands] [Banks];
-  sch_code_t             bank_code      [Cands] [Banks];
-  sch_blk_t              bank_recon     [Cands] [Banks];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,8 +260,6 @@ module sch_decide
       logic      [Banks-1:0] offered_q;
       logic      [DistW-1:0] distortion_q[Banks];
       logic      [CostW-1:0] cost_q      [Banks];
-      sch_code_t             code_q      [Banks];
-      sch_blk_t              recon_q     [Banks];
 
       assign in_ready[index] = running && !valid_q[take_bank];
       assign take[index]     = in_valid[index] && in_ready[index];
@@ -284,8 +287,6 @@ module sch_decide
           offered_q[take_bank]    <= in_offered[index];
           distortion_q[take_bank] <= in_distortion[index];
           cost_q[take_bank]       <= in_cost[index];
-          code_q[take_bank]       <= in_code[index];
-          recon_q[take_bank]      <= in_recon[index];
         end
       end
 
@@ -294,9 +295,10 @@ module sch_decide
       for (genvar bank = 0; bank < Banks; bank++) begin : g_view
         assign bank_distortion[index][bank] = distortion_q[bank];
         assign bank_cost[index][bank]       = cost_q[bank];
-        assign bank_code[index][bank]       = code_q[bank];
-        assign bank_recon[index][bank]      = recon_q[bank];
       end
+
+      // The candidate of each launched block is retired at its offset 4.
+      assign retire[index] = at[4];
 
     end else begin : g_absent
       // An absent candidate accepts and drops anything, and is never offered.
@@ -304,18 +306,24 @@ module sch_decide
       assign take[index]         = 1'b0;
       assign bank_valid[index]   = '1;
       assign bank_offered[index] = '0;
+      assign retire[index]       = 1'b0;
       for (genvar bank = 0; bank < Banks; bank++) begin : g_view
         assign bank_distortion[index][bank] = '0;
         assign bank_cost[index][bank]       = '0;
-        assign bank_code[index][bank]       = '0;
-        assign bank_recon[index][bank]      = '0;
       end
     end
   end
 
+  // The transform and block-prediction scores may also arrive in the launch
+  // clock, into the launch bank, which offset 0 reads. Without that, the
+  // transform evaluator, whose output register fills over three clocks after
+  // the retire of the block before last, would miss the launch by a clock
+  // (section 11.5). A take can only go to the launch bank when that bank is
+  // empty, because banks fill and empty in block order.
   always_comb begin
     for (int index = 0; index < Cands; index++) begin
-      bank_ready[index] = bank_valid[index][launch_bank];
+      bank_ready[index] = bank_valid[index][launch_bank] ||
+          ((index == CandXform || index == CandBp) && take[index]);
     end
   end
 
@@ -518,8 +526,8 @@ module sch_decide
         for (int index = 0; index < Cands; index++) begin
           winner[index] = allowed[index] && (allowed & beaten_by[index]) == '0;
           if (winner[index]) begin
-            left[0] = left[0] | bank_recon[index][bank_at[3]][7];
-            left[1] = left[1] | bank_recon[index][bank_at[3]][15];
+            left[0] = left[0] | in_recon[index][7];
+            left[1] = left[1] | in_recon[index][15];
           end
         end
         other_win[scenario]   <= winner;
@@ -565,8 +573,8 @@ module sch_decide
           mode          = sch_mode_e'(index);
           cost          = cost | bank_cost[index][bank_at[4]];
           weight_chosen = weight_chosen | weight[index];
-          code_chosen   = code_chosen | bank_code[index][bank_at[4]];
-          recon_chosen  = recon_chosen | bank_recon[index][bank_at[4]];
+          code_chosen   = code_chosen | in_code[index];
+          recon_chosen  = recon_chosen | in_recon[index];
         end
       end
       other_mode   <= mode;

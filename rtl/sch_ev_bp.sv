@@ -108,6 +108,10 @@ module sch_ev_bp
   } entry_t;
 
   logic                advance;
+  logic                out_valid;
+  logic                out_ready;
+  sch_code_t           out_code;
+  sch_blk_t            out_recon;
   logic                in_valid;
   logic   [PhaseW-1:0] phase;
   logic                last_phase;
@@ -118,7 +122,7 @@ module sch_ev_bp
   entry_t              entry_out;
   logic                entry_valid;
 
-  assign advance    = !cand.valid || cand.ready;
+  assign advance    = out_ready;
   assign last_phase = phase == PhaseW'(Phases - 1);
   assign in_slot    = !in_valid || last_phase;
   assign in_load    = advance && in_slot;
@@ -675,9 +679,9 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand.valid <= 1'b0;
+      out_valid <= 1'b0;
     end else if (advance) begin
-      cand.valid <= q3_valid;
+      out_valid <= q3_valid;
     end
   end
 
@@ -688,9 +692,28 @@ module sch_ev_bp
       cand.offered    <= q3_offered;
       cand.distortion <= dist_next;
       cand.cost       <= q3_cost;
-      cand.code       <= code_next;
-      cand.recon      <= q3_recon;
+      out_code        <= code_next;
+      out_recon       <= q3_recon;
     end
   end
+
+  // The output register is free once its score is taken and its code and
+  // reconstruction have moved into the hold, where they wait until the
+  // decision retires them (section 11.5 of the design description).
+  sch_cand_hold #(
+      .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
+      .DEPTH (1),
+      .SCORES(1)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_valid),
+      .in_ready   (out_ready),
+      .in_data    ({out_code, out_recon}),
+      .score_valid(cand.valid),
+      .score_ready(cand.ready),
+      .out_data   ({cand.code, cand.recon}),
+      .retire     (cand.retire)
+  );
 
 endmodule

@@ -5,7 +5,8 @@
 module sch_ev_mp
   import sch_pkg::*;
 #(
-    parameter bit SCH_HAS_10BIT = 1'b1
+    parameter bit SCH_HAS_10BIT = 1'b1,
+    parameter int HOLD_DEPTH    = 4
 ) (
     input logic           clk,
     input logic           rst_n,
@@ -166,7 +167,6 @@ module sch_ev_mp
   );
 
   assign last_phase = phase == PhaseW'(Groups - 1);
-  assign out_free = (!mid.valid || mid.ready) && (!two.valid || two.ready);
   assign out_load = in_valid && last_phase && out_free;
   assign in_load = !in_valid || out_load;
   assign in_fill = in_load && entry_valid;
@@ -267,8 +267,21 @@ module sch_ev_mp
   end
 
   // ===========================================================================
-  // Output register
+  // Output register and hold
   // ===========================================================================
+
+  // The output register offers both scores at once. Its pixels, rate, map and
+  // second color move into the hold once both scores are taken, and wait
+  // there until the decision retires the block, which it does for both
+  // candidates in one clock. The codes and reconstructions are formed from
+  // the head of the hold (section 11.5 of the design description).
+  typedef struct packed {
+    sch_blk_t                   pix;
+    logic     [      RateW-1:0] rate;
+    logic     [BlockPixels-1:0] map;
+    logic                       two;
+    sch_ycc_t                   second;
+  } held_t;
 
   sch_blk_t                   out_pix;
   sch_tag_t                   out_tag;
@@ -279,21 +292,17 @@ module sch_ev_mp
   logic     [BlockPixels-1:0] out_map;
   logic                       out_two;
   sch_ycc_t                   out_second;
+  logic                       out_valid;
+  logic                       out_ready;
+  held_t                      head;
+
+  assign out_free = out_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mid.valid <= 1'b0;
-      two.valid <= 1'b0;
-    end else if (out_load) begin
-      mid.valid <= 1'b1;
-      two.valid <= 1'b1;
-    end else begin
-      if (mid.ready) begin
-        mid.valid <= 1'b0;
-      end
-      if (two.ready) begin
-        two.valid <= 1'b0;
-      end
+      out_valid <= 1'b0;
+    end else if (out_ready) begin
+      out_valid <= out_load;
     end
   end
 
@@ -311,86 +320,114 @@ module sch_ev_mp
     end
   end
 
+  // The decision retires both candidates of a block in one clock, so the
+  // midpoint retire stands for both.
+  sch_cand_hold #(
+      .WIDTH ($bits(held_t)),
+      .DEPTH (HOLD_DEPTH),
+      .SCORES(2)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_valid),
+      .in_ready   (out_ready),
+      .in_data    ({out_pix, out_rate, out_map, out_two, out_second}),
+      .score_valid({two.valid, mid.valid}),
+      .score_ready({two.ready, mid.ready}),
+      .out_data   (head),
+      .retire     (mid.retire)
+  );
+
   // ===========================================================================
   // Midpoint candidate
   // ===========================================================================
 
-  sch_code_t mid_code_now;
-  sch_blk_t  mid_recon_now;
-
-  always_comb begin
-    sch_code_t by_rate_code [Rates];
-    sch_blk_t  by_rate_recon[Rates];
-    for (int unsigned rate = 0; rate < Rates; rate++) begin
-      by_rate_code[rate]         = '0;
-      by_rate_code[rate].mode    = ModeMid;
-      by_rate_code[rate].hdr_len = HdrLenW'(MidHeaderBits);
+  function automatic sch_code_t mid_code_of(sch_blk_t pix, logic [RateW-1:0] rate);
+    sch_code_t by_rate[Rates];
+    for (int unsigned r = 0; r < Rates; r++) begin
+      by_rate[r]         = '0;
+      by_rate[r].mode    = ModeMid;
+      by_rate[r].hdr_len = HdrLenW'(MidHeaderBits);
       for (int comp = 0; comp < Comps; comp++) begin
         for (int g = 0; g < Groups; g++) begin
-          by_rate_code[rate].comp[comp].len[g] = GroupLenW'(GroupPixels * mid_bits(comp, rate));
+          by_rate[r].comp[comp].len[g] = GroupLenW'(GroupPixels * mid_bits(comp, r));
         end
         for (int i = 0; i < BlockPixels; i++) begin
-          by_rate_code[rate].comp[comp].val[i] = ValW'(mid_code(out_pix[i], comp, rate));
+          by_rate[r].comp[comp].val[i] = ValW'(mid_code(pix[i], comp, r));
         end
       end
+    end
+    case (rate)
+      RateW'(0): return by_rate[0];
+      RateW'(1): return by_rate[1];
+      default:   return by_rate[2];
+    endcase
+  endfunction
+
+  function automatic sch_blk_t mid_recon_of(sch_blk_t pix, logic [RateW-1:0] rate);
+    sch_blk_t by_rate[Rates];
+    for (int unsigned r = 0; r < Rates; r++) begin
       for (int i = 0; i < BlockPixels; i++) begin
-        by_rate_recon[rate][i] = mid_recon(out_pix[i], rate);
+        by_rate[r][i] = mid_recon(pix[i], r);
       end
     end
-    case (out_rate)
-      RateW'(0): begin
-        mid_code_now  = by_rate_code[0];
-        mid_recon_now = by_rate_recon[0];
-      end
-      RateW'(1): begin
-        mid_code_now  = by_rate_code[1];
-        mid_recon_now = by_rate_recon[1];
-      end
-      default: begin
-        mid_code_now  = by_rate_code[2];
-        mid_recon_now = by_rate_recon[2];
-      end
+    case (rate)
+      RateW'(0): return by_rate[0];
+      RateW'(1): return by_rate[1];
+      default:   return by_rate[2];
     endcase
-  end
+  endfunction
+
+  // Codes of the output register, seen only by the checker
+  sch_code_t mid_code_out;
+  sch_blk_t  mid_recon_out;
+
+  assign mid_code_out   = mid_code_of(out_pix, out_rate);
+  assign mid_recon_out  = mid_recon_of(out_pix, out_rate);
 
   assign mid.tag        = out_tag;
   assign mid.qp         = out_qp;
   assign mid.offered    = 1'b1;
   assign mid.distortion = DistW'(out_dist);
   assign mid.cost       = CostW'(mid_cost(out_rate));
-  assign mid.code       = mid_code_now;
-  assign mid.recon      = mid_recon_now;
+  assign mid.code       = mid_code_of(head.pix, head.rate);
+  assign mid.recon      = mid_recon_of(head.pix, head.rate);
 
   // ===========================================================================
   // Flat or two-color candidate
   // ===========================================================================
 
-  sch_code_t two_code_now;
-
-  always_comb begin
-    logic depth10_out;
-    depth10_out          = out_rate == RateW'(2);
-    two_code_now         = '0;
-    two_code_now.mode    = ModeTwo;
-    two_code_now.two     = out_two;
-    two_code_now.map     = out_map;
-    two_code_now.hdr_len = HdrLenW'(out_two ? TwoHeaderBits : FlatHeaderBits);
+  function automatic sch_code_t two_code_of(held_t held);
+    sch_code_t code_value;
+    logic      depth10_held;
+    depth10_held       = held.rate == RateW'(2);
+    code_value         = '0;
+    code_value.mode    = ModeTwo;
+    code_value.two     = held.two;
+    code_value.map     = held.map;
+    code_value.hdr_len = HdrLenW'(held.two ? TwoHeaderBits : FlatHeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin
-      two_code_now.comp[comp].val[0] = ValW'(to_unsigned(out_pix[0], comp, depth10_out));
-      if (out_two) begin
-        two_code_now.comp[comp].val[1] = ValW'(to_unsigned(out_second, comp, depth10_out));
+      code_value.comp[comp].val[0] = ValW'(to_unsigned(held.pix[0], comp, depth10_held));
+      if (held.two) begin
+        code_value.comp[comp].val[1] = ValW'(to_unsigned(held.second, comp, depth10_held));
       end
-      two_code_now.comp[comp].len[0] =
-          GroupLenW'((out_two ? 2 : 1) * comp_width(comp, depth10_out));
+      code_value.comp[comp].len[0] =
+          GroupLenW'((held.two ? 2 : 1) * comp_width(comp, depth10_held));
     end
-  end
+    return code_value;
+  endfunction
+
+  // Code of the output register, seen only by the checker
+  sch_code_t two_code_out;
+
+  assign two_code_out   = two_code_of({out_pix, out_rate, out_map, out_two, out_second});
 
   assign two.tag        = out_tag;
   assign two.qp         = out_qp;
   assign two.offered    = out_offered;
   assign two.distortion = '0;
   assign two.cost       = CostW'(two_cost(out_rate == RateW'(2), out_two));
-  assign two.code       = two_code_now;
-  assign two.recon      = out_pix;
+  assign two.code       = two_code_of(head);
+  assign two.recon      = head.pix;
 
 endmodule

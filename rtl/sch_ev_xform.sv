@@ -61,11 +61,15 @@ module sch_ev_xform
   // ===========================================================================
 
   // The stages advance together and stop only while a finished candidate
-  // waits, so a component never overtakes another.
+  // waits in the output register, so a component never overtakes another.
+  // The register is free once its score is taken and its payload has moved
+  // into the hold (section 11.5 of the design description).
   logic flow;
   logic depth10;
+  logic out_valid;
+  logic out_ready;
 
-  assign flow    = !cand.valid || cand.ready;
+  assign flow    = out_ready;
   assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
 
   // ===========================================================================
@@ -588,9 +592,9 @@ module sch_ev_xform
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand.valid <= 1'b0;
+      out_valid <= 1'b0;
     end else if (flow) begin
-      cand.valid <= s9_valid && last_comp;
+      out_valid <= s9_valid && last_comp;
     end
   end
 
@@ -624,7 +628,22 @@ module sch_ev_xform
   assign cand.offered    = 1'b1;
   assign cand.distortion = out_dist;
   assign cand.cost       = out_cost;
-  assign cand.code       = out_code;
-  assign cand.recon      = out_recon;
+
+  // Code and reconstruction wait in the hold until the decision retires them.
+  sch_cand_hold #(
+      .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
+      .DEPTH (1),
+      .SCORES(1)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_valid),
+      .in_ready   (out_ready),
+      .in_data    ({out_code, out_recon}),
+      .score_valid(cand.valid),
+      .score_ready(cand.ready),
+      .out_data   ({cand.code, cand.recon}),
+      .retire     (cand.retire)
+  );
 
 endmodule

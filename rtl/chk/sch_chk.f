@@ -2,6 +2,7 @@ rtl/chk/sch_hs_chk.sv
 rtl/chk/sch_ram_sp_chk.sv
 rtl/chk/sch_fifo_chk.sv
 rtl/chk/sch_skid_chk.sv
+rtl/chk/sch_cand_hold_chk.sv
 rtl/chk/sch_fifo_track.sv
 rtl/chk/sch_fifo_order_chk.sv
 rtl/chk/sch_dec_out_chk.sv
@@ -44,6 +45,7 @@ rtl/chk/sch_enc_nbr_bind.sv
 rtl/chk/sch_ev_xform_bind.sv
 rtl/chk/sch_ev_bp_bind.sv
 rtl/chk/sch_skid_bind.sv
+rtl/chk/sch_cand_hold_bind.sv
 rtl/chk/sch_fm_agent_bind.sv
 rtl/chk/sch_ingest_bind.sv
 rtl/chk/sch_regs_bind.sv

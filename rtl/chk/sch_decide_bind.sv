@@ -24,6 +24,7 @@ bind sch_decide sch_decide_chk #(
     .in_distortion(in_distortion),
     .in_cost      (in_cost),
     .in_recon     (in_recon),
+    .retire       (retire),
     .launch       (launch),
     .loop_held    (loop.held),
     .loop_tag     (loop.tag),

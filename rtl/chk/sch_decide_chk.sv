@@ -27,6 +27,7 @@ module sch_decide_chk
     input logic      [              DistW-1:0] in_distortion[NumModes],
     input logic      [              CostW-1:0] in_cost      [NumModes],
     input sch_blk_t                            in_recon     [NumModes],
+    input logic      [           NumModes-1:0] retire,
     input logic                                launch,
     input logic                                loop_held,
     input sch_tag_t                            loop_tag,
@@ -60,13 +61,7 @@ module sch_decide_chk
   localparam int Cands = NumModes;
   localparam int CandMid = int'(ModeMid);
   localparam int CandDpcm = int'(ModeDpcm);
-  localparam int CandDataW = $bits(
-      sch_tag_t
-  ) + QpW + 1 + DistW + CostW + $bits(
-      sch_code_t
-  ) + $bits(
-      sch_blk_t
-  );
+  localparam int CandDataW = $bits(sch_tag_t) + QpW + 1 + DistW + CostW;
   localparam int CodeDataW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
 
   // ===========================================================================
@@ -82,21 +77,28 @@ module sch_decide_chk
           .rst_n(rst_n),
           .valid(in_valid[index]),
           .ready(in_ready[index]),
-          .data({
-            in_tag[index],
-            in_qp[index],
-            in_offered[index],
-            in_distortion[index],
-            in_cost[index],
-            in_code[index],
-            in_recon[index]
-          })
+          .data({in_tag[index], in_qp[index], in_offered[index], in_distortion[index], in_cost[index]})
       );
 
-      a_mode_of_slot :
-      assert property (@(posedge clk) disable iff (!rst_n) in_valid[index] && in_offered[index]
-          |-> in_code[index].mode == sch_mode_e'(index))
-      else $error("%m: candidate %0d offers mode %0d", index, in_code[index].mode);
+      // Payload hand-off (section 11.5): one retire per launched block, at
+      // its offset 4, with code and reconstruction unchanged since offset 3.
+      a_retire_at_offset :
+      assert property (@(posedge clk) disable iff (!rst_n) retire[index] == at4)
+      else $error("%m: candidate %0d retired away from offset 4", index);
+
+      sch_code_t code_now;
+      sch_blk_t  recon_now;
+      assign code_now  = in_code[index];
+      assign recon_now = in_recon[index];
+
+      a_payload_stable :
+      assert property (@(posedge clk) disable iff (!rst_n) at4 |->
+          code_now === $past(code_now) && recon_now === $past(recon_now))
+      else $error("%m: payload of candidate %0d changed between offsets 3 and 4", index);
+    end else begin : g_absent
+      a_no_retire :
+      assert property (@(posedge clk) disable iff (!rst_n) !retire[index])
+      else $error("%m: absent candidate %0d retired", index);
     end
   end
 
@@ -138,18 +140,39 @@ module sch_decide_chk
   assert property (@(posedge clk) disable iff (!rst_n) at8 |-> 32'(out_count) < OUT_DEPTH)
   else $error("%m: code queue full at a push");
 
-  // Own record of the tags taken per candidate, matched at each launch
-  sch_tag_t taken_tags[Cands][$];
-
+  // Own record of the tags taken per candidate, matched at each launch, and
+  // of the offered flags of the launched blocks, matched at each retire
+  sch_tag_t taken_tags      [Cands][$];
+  logic     taken_offered   [Cands][$];
+  logic     launched_offered[Cands][$];
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int index = 0; index < Cands; index++) begin
         taken_tags[index].delete();
+        taken_offered[index].delete();
+        launched_offered[index].delete();
       end
     end else begin
       for (int index = 0; index < Cands; index++) begin
         if (CAND_PRESENT[index] && index != CandDpcm && in_valid[index] && in_ready[index]) begin
           taken_tags[index].push_back(in_tag[index]);
+          taken_offered[index].push_back(in_offered[index]);
+        end
+      end
+      for (int index = 0; index < Cands; index++) begin
+        if (retire[index]) begin
+          if (launched_offered[index].size() == 0) begin
+            $error("%m: candidate %0d retired without a launched block", index);
+          end else begin
+            if (launched_offered[index][0] && in_code[index].mode != sch_mode_e'(index)) begin
+              $error("%m: candidate %0d retires a code of mode %0d", index, in_code[index].mode);
+            end
+            void'(launched_offered[index].pop_front());
+          end
+        end
+        if (launched_offered[index].size() > 2) begin
+          $error("%m: candidate %0d holds %0d launched payloads", index,
+                 launched_offered[index].size());
         end
       end
       if (launch) begin
@@ -172,6 +195,7 @@ module sch_decide_chk
         for (int index = 0; index < Cands; index++) begin
           if (CAND_PRESENT[index] && index != CandDpcm && taken_tags[index].size() != 0) begin
             void'(taken_tags[index].pop_front());
+            launched_offered[index].push_back(taken_offered[index].pop_front());
           end
         end
       end

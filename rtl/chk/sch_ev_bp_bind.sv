@@ -27,6 +27,6 @@ bind sch_ev_bp sch_ev_bp_chk #(
     .cand_offered   (cand.offered),
     .cand_distortion(cand.distortion),
     .cand_cost_bits (cand.cost),
-    .cand_code      (cand.code),
-    .cand_recon     (cand.recon)
+    .cand_code      (out_code),
+    .cand_recon     (out_recon)
 );

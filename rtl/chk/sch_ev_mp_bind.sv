@@ -19,8 +19,8 @@ bind sch_ev_mp sch_ev_mp_chk u_sch_ev_mp_chk (
     .mid_offered   (mid.offered),
     .mid_distortion(mid.distortion),
     .mid_cost_bits (mid.cost),
-    .mid_code      (mid.code),
-    .mid_recon     (mid.recon),
+    .mid_code      (mid_code_out),
+    .mid_recon     (mid_recon_out),
     .two_valid     (two.valid),
     .two_ready     (two.ready),
     .two_tag       (two.tag),
@@ -28,6 +28,6 @@ bind sch_ev_mp sch_ev_mp_chk u_sch_ev_mp_chk (
     .two_offered   (two.offered),
     .two_distortion(two.distortion),
     .two_cost_bits (two.cost),
-    .two_code      (two.code),
-    .two_recon     (two.recon)
+    .two_code      (two_code_out),
+    .two_recon     (out_pix)
 );

@@ -17,6 +17,6 @@ bind sch_ev_xform sch_ev_xform_chk u_sch_ev_xform_chk (
     .cand_offered   (cand.offered),
     .cand_distortion(cand.distortion),
     .cand_cost      (cand.cost),
-    .cand_code      (cand.code),
-    .cand_recon     (cand.recon)
+    .cand_code      (out_code),
+    .cand_recon     (out_recon)
 );

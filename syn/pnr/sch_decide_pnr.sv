@@ -12,6 +12,7 @@ module sch_decide_pnr
     // Transform candidate
     input  logic                  xform_valid,
     output logic                  xform_ready,
+    output logic                  xform_retire,
     input  sch_tag_t              xform_tag,
     input  logic      [  QpW-1:0] xform_qp,
     input  logic                  xform_offered,
@@ -23,6 +24,7 @@ module sch_decide_pnr
     // Block-prediction candidate
     input  logic                  bp_valid,
     output logic                  bp_ready,
+    output logic                  bp_retire,
     input  sch_tag_t              bp_tag,
     input  logic      [  QpW-1:0] bp_qp,
     input  logic                  bp_offered,
@@ -34,6 +36,7 @@ module sch_decide_pnr
     // Midpoint candidate
     input  logic                  mid_valid,
     output logic                  mid_ready,
+    output logic                  mid_retire,
     input  sch_tag_t              mid_tag,
     input  logic      [  QpW-1:0] mid_qp,
     input  logic                  mid_offered,
@@ -45,6 +48,7 @@ module sch_decide_pnr
     // Two-color candidate
     input  logic                  two_valid,
     output logic                  two_ready,
+    output logic                  two_retire,
     input  sch_tag_t              two_tag,
     input  logic      [  QpW-1:0] two_qp,
     input  logic                  two_offered,
@@ -131,6 +135,7 @@ module sch_decide_pnr
   // Transform candidate
   assign xform.valid      = xform_valid;
   assign xform_ready      = xform.ready;
+  assign xform_retire = xform.retire;
   assign xform.tag        = xform_tag;
   assign xform.qp         = xform_qp;
   assign xform.offered    = xform_offered;
@@ -142,6 +147,7 @@ module sch_decide_pnr
   // Block-prediction candidate
   assign bp.valid         = bp_valid;
   assign bp_ready         = bp.ready;
+  assign bp_retire = bp.retire;
   assign bp.tag           = bp_tag;
   assign bp.qp            = bp_qp;
   assign bp.offered       = bp_offered;
@@ -153,6 +159,7 @@ module sch_decide_pnr
   // Midpoint candidate
   assign mid.valid        = mid_valid;
   assign mid_ready        = mid.ready;
+  assign mid_retire = mid.retire;
   assign mid.tag          = mid_tag;
   assign mid.qp           = mid_qp;
   assign mid.offered      = mid_offered;
@@ -164,6 +171,7 @@ module sch_decide_pnr
   // Two-color candidate
   assign two.valid        = two_valid;
   assign two_ready        = two.ready;
+  assign two_retire = two.retire;
   assign two.tag          = two_tag;
   assign two.qp           = two_qp;
   assign two.offered      = two_offered;

@@ -98,7 +98,13 @@ module sch_decide_tb
 
   logic       [Cands-1:0] drive_valid;
   logic       [Cands-1:0] seen_ready;
+  logic       [Cands-1:0] seen_retire;
   cand_item_t             drive_item  [Cands];
+  // Stand-in for the evaluators' holds: the payloads of the taken and not
+  // yet retired candidates, oldest first, the oldest on code and recon
+  cand_item_t             held_items  [Cands] [$];
+  sch_code_t              drive_code  [Cands];
+  sch_blk_t               drive_recon [Cands];
 
   for (genvar index = 0; index < Cands; index++) begin : g_drive
     assign cand[index].valid      = drive_valid[index];
@@ -107,9 +113,10 @@ module sch_decide_tb
     assign cand[index].offered    = drive_item[index].offered;
     assign cand[index].distortion = drive_item[index].distortion;
     assign cand[index].cost       = drive_item[index].cost;
-    assign cand[index].code       = drive_item[index].code;
-    assign cand[index].recon      = drive_item[index].recon;
+    assign cand[index].code       = drive_code[index];
+    assign cand[index].recon      = drive_recon[index];
     assign seen_ready[index]      = cand[index].ready;
+    assign seen_retire[index]     = cand[index].retire;
   end
 
   logic code_ready;
@@ -876,6 +883,7 @@ module sch_decide_tb
   task automatic flush();
     for (int index = 0; index < Cands; index++) begin
       source_queue[index].delete();
+      held_items[index].delete();
     end
     expected_code.delete();
     expected_rec.delete();
@@ -883,8 +891,38 @@ module sch_decide_tb
     frame_plan.delete();
   endtask
 
+  task automatic drive_payload();
+    for (int index = 0; index < Cands; index++) begin
+      if (held_items[index].size() != 0) begin
+        drive_code[index]  = held_items[index][0].code;
+        drive_recon[index] = held_items[index][0].recon;
+      end else begin
+        drive_code[index]  = random_code($urandom() % Cands);
+        drive_recon[index] = random_recon();
+      end
+    end
+  endtask
+
   // Runs on the falling edge after the checks of the rising edge.
-  task automatic drive(input logic [Cands-1:0] accepted);
+  task automatic drive(input logic [Cands-1:0] accepted, input logic [Cands-1:0] retired);
+    // The holds move on with the clock that just ended, before any reset.
+    for (int index = 0; index < Cands; index++) begin
+      if (retired[index]) begin
+        if (held_items[index].size() == 0) begin
+          fail($sformatf("candidate %0d retired with nothing held", index));
+        end else begin
+          void'(held_items[index].pop_front());
+        end
+      end
+      if (CAND_PRESENT[index] && index != CandDpcm && accepted[index]) begin
+        held_items[index].push_back(drive_item[index]);
+      end
+      // two banks, and for the midpoint evaluator two queue entries more
+      if (held_items[index].size() > ((index == CandMid || index == CandTwo) ? 4 : 2)) begin
+        fail($sformatf("candidate %0d has %0d payloads held", index, held_items[index].size()));
+      end
+    end
+    drive_payload();
     if (reset_left != 0) begin
       reset_left--;
       rst_n       = 1'b0;
@@ -895,6 +933,7 @@ module sch_decide_tb
         offer_first = 1'b1;
       end
       flush();
+      drive_payload();
       return;
     end
     if (!full_speed && $urandom() % ResetOdds == 0) begin
@@ -903,6 +942,7 @@ module sch_decide_tb
       drive_valid = '0;
       resets++;
       flush();
+      drive_payload();
       return;
     end
 
@@ -990,6 +1030,7 @@ module sch_decide_tb
 
   initial begin
     logic [Cands-1:0] accepted;
+    logic [Cands-1:0] retired;
 
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1016,6 +1057,7 @@ module sch_decide_tb
     for (int index = 0; index < Cands; index++) begin
       drive_item[index] = random_item();
     end
+    drive_payload();
     reset_left    = 3;
     valid_percent = 100;
     ready_percent = 100;
@@ -1024,6 +1066,8 @@ module sch_decide_tb
     while (checked < BLOCKS) begin
       @(posedge clk);
       accepted = drive_valid & seen_ready;
+      // a retire in a clock that ends in reset empties nothing the reset keeps
+      retired  = rst_n ? seen_retire : '0;
       if (first_offer != '0) begin
         // the first offer after reset is taken at once
         if ((accepted & first_offer) != first_offer) begin
@@ -1040,7 +1084,7 @@ module sch_decide_tb
         new_phase();
       end
       @(negedge clk);
-      drive(accepted);
+      drive(accepted, retired);
     end
 
     report();
