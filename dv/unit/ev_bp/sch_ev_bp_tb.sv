@@ -662,10 +662,25 @@ module sch_ev_bp_tb
 
   // The model forms no block-prediction candidate without a line pair above,
   // so only the flag is compared there.
+  // The score is compared when it is taken, and the code and reconstruction
+  // when the testbench, standing in for the decision, retires the candidate
+  // from the evaluator's hold.
+  cand_t held_exp  [$];
+  cand_t held_model[$];
+  bit    payload_only;
+
   task automatic compare(input cand_t exp);
     string source;
     source = exp.from_model ? "model" : "reference";
-    if (cand.tag !== exp.tag || cand.qp !== exp.qp || cand.offered !== exp.offered) begin
+    if (!payload_only) begin
+      if (cand.distortion !== exp.distortion && !(exp.from_model && !exp.offered)) begin
+        fail($sformatf("%s: distortion %0d, expected %0d", source, cand.distortion, exp.distortion));
+      end
+      if (cand.cost !== exp.cost && !(exp.from_model && !exp.offered)) begin
+        fail($sformatf("%s: cost %0d, expected %0d", source, cand.cost, exp.cost));
+      end
+    end
+    if (!payload_only && (cand.tag !== exp.tag || cand.qp !== exp.qp || cand.offered !== exp.offered)) begin
       fail($sformatf(
            "%s: tag, qp or offered differ (offered %b, expected %b)",
            source,
@@ -674,7 +689,7 @@ module sch_ev_bp_tb
            ));
       return;
     end
-    if (exp.from_model && !exp.offered) begin
+    if (exp.from_model && !exp.offered || !payload_only) begin
       return;
     end
     if (cand.code.offset !== exp.code.offset) begin
@@ -686,12 +701,6 @@ module sch_ev_bp_tb
     end
     if (cand.recon !== exp.recon) begin
       fail($sformatf("%s: recon %h, expected %h", source, cand.recon, exp.recon));
-    end
-    if (cand.distortion !== exp.distortion) begin
-      fail($sformatf("%s: distortion %0d, expected %0d", source, cand.distortion, exp.distortion));
-    end
-    if (cand.cost !== exp.cost) begin
-      fail($sformatf("%s: cost %0d, expected %0d", source, cand.cost, exp.cost));
     end
   endtask
 
@@ -725,6 +734,8 @@ module sch_ev_bp_tb
     if (!rst_n) begin
       expected.delete();
       model_taken.delete();
+      held_exp.delete();
+      held_model.delete();
       last_slot = 0;
       return;
     end
@@ -759,6 +770,19 @@ module sch_ev_bp_tb
     end
 
     if (cand.valid && !cand.ready) stalls++;
+    if (cand.retire) begin
+      if (held_exp.size() == 0) begin
+        fail("retire without a candidate held");
+      end else begin
+        cand_t exp;
+        cand_t model_exp;
+        exp          = held_exp.pop_front();
+        model_exp    = held_model.pop_front();
+        payload_only = 1'b1;
+        compare(exp);
+        if (model_exp.from_model) compare(model_exp);
+      end
+    end
     if (cand.valid && cand.ready) begin
       if (expected.size() == 0) begin
         fail("candidate without a block");
@@ -767,8 +791,11 @@ module sch_ev_bp_tb
         cand_t model_exp;
         exp       = expected.pop_front();
         model_exp = model_taken.pop_front();
+        payload_only = 1'b0;
         compare(exp);
         if (model_exp.from_model) compare(model_exp);
+        held_exp.push_back(exp);
+        held_model.push_back(model_exp);
         if (cycle - exp.taken_at > latency_max) latency_max = cycle - exp.taken_at;
         if (free_flow && cycle - exp.taken_at > latency_free_max) begin
           latency_free_max = cycle - exp.taken_at;
@@ -845,7 +872,8 @@ module sch_ev_bp_tb
         new_block();
       end
     end
-    cand.ready = chance(ready_percent);
+    cand.ready  = chance(ready_percent);
+    cand.retire = held_exp.size() != 0 && chance(ready_percent);
   endtask
 
   task automatic set_depth(input int new_depth);
@@ -874,7 +902,7 @@ module sch_ev_bp_tb
   task automatic drain();
     int unsigned guard;
     guard = 0;
-    while ((nbr.valid || expected.size() != 0) && guard < 4000) begin
+    while ((nbr.valid || expected.size() != 0 || held_exp.size() != 0) && guard < 4000) begin
       step(1'b0);
       guard++;
     end
@@ -949,6 +977,7 @@ module sch_ev_bp_tb
     nbr.pred        = '0;
     nbr.k           = '0;
     cand.ready      = 1'b0;
+    cand.retire     = 1'b0;
     reset_left      = 3;
     resets_enabled  = 1'b1;
     free_flow       = 1'b0;

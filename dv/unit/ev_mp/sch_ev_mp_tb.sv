@@ -309,11 +309,18 @@ module sch_ev_mp_tb
     end
   endtask
 
+  // The scores are compared when they are taken, and the codes and
+  // reconstructions when the testbench, standing in for the decision,
+  // retires the block from the evaluator's hold, both candidates at once.
+  cand_t held_mid[$];
+  cand_t held_two[$];
+  bit    payload_only;
+
   task automatic compare(input string name, input cand_t exp, input logic [QpW-1:0] qp,
                          input sch_tag_t tag, input logic offered,
                          input logic [DistW-1:0] distortion, input logic [CostW-1:0] cost,
                          input sch_code_t code, input sch_blk_t recon);
-    if (tag !== exp.tag || qp !== exp.qp || offered !== exp.offered) begin
+    if (!payload_only && (tag !== exp.tag || qp !== exp.qp || offered !== exp.offered)) begin
       fail($sformatf(
            "%s: tag, qp or offered differ (offered %b, expected %b)", name, offered, exp.offered));
       return;
@@ -321,17 +328,20 @@ module sch_ev_mp_tb
     if (!exp.offered) begin
       return;
     end
+    if (!payload_only) begin
+      if (distortion !== exp.distortion) begin
+        fail($sformatf("%s: distortion %0d, expected %0d", name, distortion, exp.distortion));
+      end
+      if (cost !== exp.cost) begin
+        fail($sformatf("%s: cost %0d, expected %0d", name, cost, exp.cost));
+      end
+      return;
+    end
     if (code !== exp.code) begin
       fail($sformatf("%s: code %h, expected %h", name, code, exp.code));
     end
     if (recon !== exp.recon) begin
       fail($sformatf("%s: recon %h, expected %h", name, recon, exp.recon));
-    end
-    if (distortion !== exp.distortion) begin
-      fail($sformatf("%s: distortion %0d, expected %0d", name, distortion, exp.distortion));
-    end
-    if (cost !== exp.cost) begin
-      fail($sformatf("%s: cost %0d, expected %0d", name, cost, exp.cost));
     end
   endtask
 
@@ -343,7 +353,24 @@ module sch_ev_mp_tb
     if (!rst_n) begin
       expected_mid.delete();
       expected_two.delete();
+      held_mid.delete();
+      held_two.delete();
       return;
+    end
+
+    if (mid.retire !== two.retire) begin
+      fail("midpoint and two-color retires differ");
+    end
+    if (mid.retire) begin
+      if (held_mid.size() == 0 || held_two.size() == 0) begin
+        fail("retire without a block held");
+      end else begin
+        payload_only = 1'b1;
+        compare("midpoint", held_mid.pop_front(), mid.qp, mid.tag, mid.offered, mid.distortion,
+                mid.cost, mid.code, mid.recon);
+        compare("two-color", held_two.pop_front(), two.qp, two.tag, two.offered, two.distortion,
+                two.cost, two.code, two.recon);
+      end
     end
 
     if (first_cycle && blk.valid) begin
@@ -369,8 +396,10 @@ module sch_ev_mp_tb
       if (expected_mid.size() == 0) begin
         fail("midpoint candidate without a block");
       end else begin
-        compare("midpoint", expected_mid.pop_front(), mid.qp, mid.tag, mid.offered, mid.distortion,
+        payload_only = 1'b0;
+        compare("midpoint", expected_mid[0], mid.qp, mid.tag, mid.offered, mid.distortion,
                 mid.cost, mid.code, mid.recon);
+        held_mid.push_back(expected_mid.pop_front());
       end
       mid_taken++;
     end
@@ -378,8 +407,10 @@ module sch_ev_mp_tb
       if (expected_two.size() == 0) begin
         fail("two-color candidate without a block");
       end else begin
-        compare("two-color", expected_two.pop_front(), two.qp, two.tag, two.offered, two.distortion,
+        payload_only = 1'b0;
+        compare("two-color", expected_two[0], two.qp, two.tag, two.offered, two.distortion,
                 two.cost, two.code, two.recon);
+        held_two.push_back(expected_two.pop_front());
       end
       if (two.offered) offered_blocks++;
       two_taken++;
@@ -461,8 +492,11 @@ module sch_ev_mp_tb
         new_block();
       end
     end
-    mid.ready = chance(mid_percent);
-    two.ready = chance(two_percent);
+    mid.ready  = chance(mid_percent);
+    two.ready  = chance(two_percent);
+    mid.retire = held_mid.size() != 0 && held_two.size() != 0 &&
+        chance(mid_percent > two_percent ? two_percent : mid_percent);
+    two.retire = mid.retire;
   endtask
 
   task automatic set_rate(input int new_depth, input int new_bpp);
@@ -492,7 +526,8 @@ module sch_ev_mp_tb
   task automatic drain();
     int unsigned guard;
     guard = 0;
-    while ((blk.valid || expected_mid.size() != 0 || expected_two.size() != 0) && guard < 2000) begin
+    while ((blk.valid || expected_mid.size() != 0 || expected_two.size() != 0 ||
+            held_mid.size() != 0) && guard < 2000) begin
       step(1'b0);
       guard++;
     end
@@ -573,6 +608,8 @@ module sch_ev_mp_tb
     blk.qp         = '0;
     mid.ready      = 1'b0;
     two.ready      = 1'b0;
+    mid.retire     = 1'b0;
+    two.retire     = 1'b0;
     reset_left     = 3;
     resets_enabled = 1'b1;
     set_rate(8, 8);

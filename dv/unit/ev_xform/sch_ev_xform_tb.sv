@@ -517,9 +517,24 @@ module sch_ev_xform_tb
     end
   endtask
 
+  // The score is compared when it is taken, and the code and reconstruction
+  // when the testbench, standing in for the decision, retires the candidate
+  // from the evaluator's hold.
+  cand_t held_exp[$];
+  bit    payload_only;
+
   task automatic compare(input cand_t exp);
-    if (cand.tag !== exp.tag || cand.qp !== exp.qp || cand.offered !== 1'b1) begin
+    if (!payload_only && (cand.tag !== exp.tag || cand.qp !== exp.qp || cand.offered !== 1'b1)) begin
       fail($sformatf("tag, qp or offered differ (offered %b)", cand.offered));
+      return;
+    end
+    if (!payload_only) begin
+      if (cand.distortion !== exp.distortion) begin
+        fail($sformatf("distortion %0d, expected %0d", cand.distortion, exp.distortion));
+      end
+      if (cand.cost !== exp.cost) begin
+        fail($sformatf("cost %0d, expected %0d", cand.cost, exp.cost));
+      end
       return;
     end
     for (int comp = 0; comp < 3; comp++) begin
@@ -548,12 +563,6 @@ module sch_ev_xform_tb
     end
     if (cand.recon !== exp.recon) begin
       fail($sformatf("recon %h, expected %h", cand.recon, exp.recon));
-    end
-    if (cand.distortion !== exp.distortion) begin
-      fail($sformatf("distortion %0d, expected %0d", cand.distortion, exp.distortion));
-    end
-    if (cand.cost !== exp.cost) begin
-      fail($sformatf("cost %0d, expected %0d", cand.cost, exp.cost));
     end
   endtask
 
@@ -589,6 +598,7 @@ module sch_ev_xform_tb
     if (!rst_n) begin
       dropped += expected.size();
       expected.delete();
+      held_exp.delete();
       was_valid = 1'b0;
       last_slot = 0;
       return;
@@ -640,11 +650,21 @@ module sch_ev_xform_tb
     was_valid = cand.valid && !cand.ready;
 
     if (cand.valid && !cand.ready) stalls++;
+    if (cand.retire) begin
+      if (held_exp.size() == 0) begin
+        fail("retire without a candidate held");
+      end else begin
+        payload_only = 1'b1;
+        compare(held_exp.pop_front());
+      end
+    end
     if (cand.valid && cand.ready) begin
       if (expected.size() == 0) begin
         fail("candidate without a block");
       end else begin
-        compare(expected.pop_front());
+        payload_only = 1'b0;
+        compare(expected[0]);
+        held_exp.push_back(expected.pop_front());
       end
       given++;
     end
@@ -736,7 +756,8 @@ module sch_ev_xform_tb
         nbr.valid = new_block();
       end
     end
-    cand.ready = chance(ready_percent);
+    cand.ready  = chance(ready_percent);
+    cand.retire = held_exp.size() != 0 && chance(ready_percent);
   endtask
 
   task automatic set_depth(input int new_depth);
@@ -765,7 +786,7 @@ module sch_ev_xform_tb
   task automatic drain();
     int unsigned guard;
     guard = 0;
-    while ((nbr.valid || expected.size() != 0) && guard < 3000) begin
+    while ((nbr.valid || expected.size() != 0 || held_exp.size() != 0) && guard < 3000) begin
       step(1'b0);
       guard++;
     end
@@ -888,6 +909,7 @@ module sch_ev_xform_tb
     nbr.pred        = '0;
     nbr.k           = '0;
     cand.ready      = 1'b0;
+    cand.retire     = 1'b0;
     reset_left      = 3;
     resets_enabled  = 1'b1;
     measure_latency = 1'b0;
