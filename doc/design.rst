@@ -115,7 +115,7 @@ Interface         From              To              Transfer unit and rate
 ``sch_cand_if``   evaluators        decision        One candidate per block and mode: offered
                                                     flag, distortion and cost with a valid and
                                                     ready handshake; code and reconstruction
-                                                    held by the evaluator until a release
+                                                    held by the evaluator until a retire
                                                     pulse at offset 4 (section 11.5)
 ``sch_loop_if``   decision and      each other      Launch, decision of the block before and
                   DPCM evaluator                    left neighbours, DPCM result at a fixed
@@ -941,7 +941,7 @@ Offset  DPCM evaluator                              Decision
                                                     evaluators' holds, to the evaluator
 4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
                                                     the room; code and reconstruction of W
-                                                    copied from its hold; release pulse to
+                                                    copied from its hold; retire pulse to
                                                     every candidate; candidate banks freed
 5       Lengths and distortion of the last          None
         columns, hypothesis of the block selected
@@ -1062,22 +1062,22 @@ parts.
   and ``cost``, one valid and ready transfer per block and candidate in
   block order, as before. The decision takes it into one of two banks (the
   midpoint and two-color candidates first into queues of two scores).
-* Payload: ``code`` and ``recon`` driven by the evaluator, and ``release``
+* Payload: ``code`` and ``recon`` driven by the evaluator, and ``retire``
   driven by the decision. ``code`` and ``recon`` show the payload of the
-  oldest candidate whose score the decision has taken and not yet released.
+  oldest candidate whose score the decision has taken and not yet retired.
   They must hold it from the second clock after the later of its score
-  transfer and the release of the candidate before, until its own release.
-  ``release`` is a one-clock pulse at offset 4 of every launched block, on
+  transfer and the retire of the candidate before, until its own retire.
+  ``retire`` is a one-clock pulse at offset 4 of every launched block, on
   every present non-DPCM candidate, offered or not, and is never given for a
   candidate that has not been taken. Absent candidates see it low.
 
 Each evaluator keeps its output register and adds one shared hold stage
 (``sch_cand_hold``) behind it. The output register offers its score as soon
 as the candidate is complete. Once the score is taken and the hold is empty
-or released in the same clock, the payload moves into the hold, and the
+or retired in the same clock, the payload moves into the hold, and the
 output register may load the next candidate at that edge. Until then the
 output register keeps the candidate and stalls the evaluator, as a full bank
-did before. The hold keeps the payload until ``release``. The transform and
+did before. The hold keeps the payload until ``retire``. The transform and
 block-prediction evaluators therefore hold at most two payloads, in the
 output register and in the hold, where there were three before (the output
 register and two banks). The midpoint evaluator keeps its compact output
@@ -1086,17 +1086,17 @@ compact entries, which covers the two queued and the two banked scores of
 each of its candidates. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
-candidates are released together. The decision's own payload copies are
+candidates are retired together. The decision's own payload copies are
 then only W from offset 4 to 8, the code queue and the ``rec`` register.
 The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
 
-The payload of block N is in its hold from offset 2 at the latest: its score
-is taken no later than the launch clock, and block N - 1 is released at its
-offset 4, at most offset 1 of block N, so the move is at most one clock
-after both. It stays until the release at offset 4, so offsets 3 and 4 read
-block N.
+The payload of block N is in its hold from offset 1 at the latest: its score
+is taken no later than the launch clock, and block N - 1 is retired at its
+offset 4, at most offset 0 of block N, and the payload moves in the later of
+those two clocks. It stays until the retire at offset 4, so offsets 3 and 4
+read block N.
 
-At full rate the transform evaluator sets the pace of the hold. The release
+At full rate the transform evaluator sets the pace of the hold. The retire
 of block N at its offset 4 (clock L + 5, with the launch at L) moves block
 N + 1 into the hold, and Y, Co and Cg of block N + 2 land in the output
 register at clocks L + 5 to L + 7, so its score is offered at L + 8, the
@@ -1113,21 +1113,27 @@ evaluator at offset 4 of block N.
 The cases that bend the schedule behave as follows.
 
 * A late candidate or one out of step with the others only delays the launch,
-  as before. Its payload moves at most one clock after its score is taken.
-* A full code queue delays the launch, and with it the release, so the
+  as before. Its payload moves in the clock its score is taken or in the
+  clock the candidate before is retired, whichever is later.
+* A full code queue delays the launch, and with it the retire, so the
   evaluators stall on full output registers as they did on full banks.
 * The midpoint evaluator's hold has four entries, as many as the scores the
   decision can hold for it, so a taken score always finds room for its
   payload.
 * A reset clears the scores, banks, holds and offsets of every unit in the
-  same clock. A block launched before the reset is never released after it,
+  same clock. A block launched before the reset is never retired after it,
   and a hold holds nothing after it.
 
-The decision's checker asserts that ``code`` and ``recon`` stay stable from
-offset 3 to the release, that every release follows a taken score and
-comes one per block and candidate at offset 4, and that every score taken is
-released before its candidate's next-but-one score is offered. The hold
-stage's checker asserts the move and release rules above.
+The decision's checker asserts that ``retire`` comes at offset 4 of every
+launched block on every present candidate and never on an absent one, that
+no ``retire`` comes without a launched block, that ``code`` and ``recon`` are
+unchanged from offset 3 to the retire, and that the retired code of an
+offered candidate has the candidate's mode. The hold stage's checker
+(``sch_cand_hold_chk``) asserts that the output register keeps its candidate
+until the payload moves, that each score is offered until it is taken and
+only once, that a payload moves only after all its scores are taken, that a
+retire finds a payload held, and that the held payload stays unchanged until
+its retire.
 
 12 Size and Timing
 ==================
