@@ -1073,14 +1073,21 @@ parts.
 
 Each evaluator keeps its output register and adds one shared hold stage
 (``sch_cand_hold``) behind it. The output register offers its score as soon
-as the candidate is complete. Once the score is taken and the hold is empty
-or retired in the same clock, the payload moves into the hold, and the
-output register may load the next candidate at that edge. Until then the
-output register keeps the candidate and stalls the evaluator, as a full bank
-did before. The hold keeps the payload until ``retire``. The transform and
-block-prediction evaluators therefore hold at most two payloads, in the
-output register and in the hold, where there were three before (the output
-register and two banks). The midpoint evaluator keeps its compact output
+as the candidate is complete. Once the score is taken and the hold has room
+(or, for a hold of one entry, is retired in the same clock), the payload
+moves into the hold, and the output register may load the next candidate at
+that edge. Until then the output register keeps the candidate and stalls the
+evaluator, as a full bank did before. The hold keeps the payload until
+``retire``. The block-prediction evaluator has a hold of one entry, so it
+keeps at most two payloads, in the output register and in the hold, where
+there were three before (the output register and two banks). Its stages
+stop only while a finished candidate waits in its last stage, so a candidate
+that waits in the output register for the retire of the block before costs
+the search no clock. The transform evaluator has a hold of two entries (three
+payloads, as before): its output register fills over three clocks and must
+be free again in the fourth, the rest slot, or its whole pipeline loses a
+clock, and at full rate the block before is retired only one clock after the
+block's own launch. The midpoint evaluator keeps its compact output
 register (pixels, rate, flat flag, map and second color) and a hold of four
 compact entries, which covers the two queued and the two banked scores of
 each of its candidates. Its midpoint and two-color codes and
@@ -1096,16 +1103,18 @@ offset 4, at most offset 0 of block N, and the payload moves in the later of
 those two clocks. It stays until the retire at offset 4, so offsets 3 and 4
 read block N.
 
-At full rate the transform evaluator sets the pace of the hold. The retire
-of block N at its offset 4 (clock L + 5, with the launch at L) moves block
-N + 1 into the hold, and Y, Co and Cg of block N + 2 land in the output
-register at clocks L + 5 to L + 7, so its score is offered at L + 8, the
-clock in which block N + 2 must launch. A candidate whose score is taken in
-the launch clock therefore counts as present for the launch; its bank is
-written at the launch edge and read from offset 0. This holds for the
-transform and block-prediction candidates, while the midpoint and two-color
-scores come from their queues, which run ahead. The block-prediction output
-register loads in one clock, so its score is offered at L + 6. Launches thus
+At full rate the block-prediction evaluator sets the pace of the hold. With
+block N launched at L, block N - 1 is retired at L + 1, and only then can
+block N leave the output register for the hold. The next candidate reaches
+the last stage four clocks after block N reached the output register, so
+block N may reach it no earlier than L - 2 without stalling the evaluator.
+A candidate whose score is taken in the launch clock counts as present for
+the launch (its bank is written at the launch edge and read from offset 0),
+so block N may reach the output register as late as L, which leaves a window
+of three clocks. This bypass holds for the transform and block-prediction
+candidates, while the midpoint and two-color scores come from their queues,
+which run ahead. The transform evaluator's two-entry hold has room for block
+N from L - 2 on, when block N - 2 has been retired. Launches thus
 stay four clocks apart, and the loop of section 11.2 is untouched: the
 decision of block N - 1 is still registered at its offset 7 and reaches the
 evaluator at offset 4 of block N.

@@ -110,6 +110,7 @@ module sch_ev_bp
   logic                advance;
   logic                out_valid;
   logic                out_ready;
+  logic                hold_ready;
   sch_code_t           out_code;
   sch_blk_t            out_recon;
   logic                in_valid;
@@ -680,8 +681,10 @@ module sch_ev_bp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-    end else if (advance) begin
-      out_valid <= q3_valid;
+    end else if (advance && q3_valid) begin
+      out_valid <= 1'b1;
+    end else if (hold_ready) begin
+      out_valid <= 1'b0;
     end
   end
 
@@ -699,7 +702,10 @@ module sch_ev_bp
 
   // The output register is free once its score is taken and its code and
   // reconstruction have moved into the hold, where they wait until the
-  // decision retires them (section 11.5 of the design description).
+  // decision retires them (section 11.5 of the design description). The
+  // stages stop only while a finished candidate waits in the last stage, so
+  // a candidate that waits in the output register for the retire of the
+  // block before costs the search no clock.
   sch_cand_hold #(
       .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
       .DEPTH (1),
@@ -708,12 +714,14 @@ module sch_ev_bp
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (out_valid),
-      .in_ready   (out_ready),
+      .in_ready   (hold_ready),
       .in_data    ({out_code, out_recon}),
       .score_valid(cand.valid),
       .score_ready(cand.ready),
       .out_data   ({cand.code, cand.recon}),
       .retire     (cand.retire)
   );
+
+  assign out_ready = hold_ready || !q3_valid;
 
 endmodule

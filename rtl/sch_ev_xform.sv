@@ -630,9 +630,14 @@ module sch_ev_xform
   assign cand.cost       = out_cost;
 
   // Code and reconstruction wait in the hold until the decision retires them.
+  // The output register fills over three clocks and must be free again in
+  // the fourth, the rest slot, or the whole pipeline loses a clock. At full
+  // rate the block before is retired only one clock after this block's
+  // launch, so the hold takes two blocks (section 11.5 of the design
+  // description).
   sch_cand_hold #(
       .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
-      .DEPTH (1),
+      .DEPTH (2),
       .SCORES(1)
   ) u_hold (
       .clk        (clk),

@@ -25,6 +25,7 @@ module sch_ev_mp_pnr
     // Midpoint candidate
     output logic                  mid_valid,
     input  logic                  mid_ready,
+    input  logic                  mid_retire,
     output sch_tag_t              mid_tag,
     output logic      [  QpW-1:0] mid_qp,
     output logic                  mid_offered,
@@ -36,6 +37,7 @@ module sch_ev_mp_pnr
     // Two-color candidate
     output logic                  two_valid,
     input  logic                  two_ready,
+    input  logic                  two_retire,
     output sch_tag_t              two_tag,
     output logic      [  QpW-1:0] two_qp,
     output logic                  two_offered,
@@ -76,6 +78,7 @@ module sch_ev_mp_pnr
   // Midpoint candidate
   assign mid_valid      = mid.valid;
   assign mid.ready      = mid_ready;
+  assign mid.retire     = mid_retire;
   assign mid_tag        = mid.tag;
   assign mid_qp         = mid.qp;
   assign mid_offered    = mid.offered;
@@ -87,6 +90,7 @@ module sch_ev_mp_pnr
   // Two-color candidate
   assign two_valid      = two.valid;
   assign two.ready      = two_ready;
+  assign two.retire     = two_retire;
   assign two_tag        = two.tag;
   assign two_qp         = two.qp;
   assign two_offered    = two.offered;

@@ -30,6 +30,7 @@ module sch_ev_xform_pnr
     // Transform candidate
     output logic                  cand_valid,
     input  logic                  cand_ready,
+    input  logic                  cand_retire,
     output sch_tag_t              cand_tag,
     output logic      [  QpW-1:0] cand_qp,
     output logic                  cand_offered,
@@ -70,6 +71,7 @@ module sch_ev_xform_pnr
   // Transform candidate
   assign cand_valid      = cand.valid;
   assign cand.ready      = cand_ready;
+  assign cand.retire     = cand_retire;
   assign cand_tag        = cand.tag;
   assign cand_qp         = cand.qp;
   assign cand_offered    = cand.offered;

@@ -292,12 +292,14 @@ module sch_loop_tb
   int          next_nbr;
   int unsigned last_cand_cycle    [];
   int          cand_sent          [Others];
+  int          cand_retired       [Others];
 
   logic        nbr_valid;
   block_t      nbr_item;
   logic        cand_valid         [Others];
   logic        cand_ready         [Others];
   block_t      cand_item          [Others];
+  block_t      held_item          [Others];
   logic        code_ready;
 
   assign nbr.valid       = nbr_valid;
@@ -317,8 +319,8 @@ module sch_loop_tb
     assign cand[port].offered    = cand_item[port].offered[OtherMode[port]];
     assign cand[port].distortion = cand_item[port].distortion[OtherMode[port]];
     assign cand[port].cost       = cand_item[port].cost[OtherMode[port]];
-    assign cand[port].code       = cand_item[port].code[OtherMode[port]];
-    assign cand[port].recon      = cand_item[port].recon[OtherMode[port]];
+    assign cand[port].code       = held_item[port].code[OtherMode[port]];
+    assign cand[port].recon      = held_item[port].recon[OtherMode[port]];
     assign cand_ready[port]      = cand[port].ready;
   end
 
@@ -361,6 +363,15 @@ module sch_loop_tb
         due_set = 1'b0;
       end else begin
         bit free;
+        // Stands in for the evaluator's hold: code and reconstruction of the
+        // oldest candidate taken and not yet retired, from the next clock on.
+        if (cand[port].retire) begin
+          if (cand_retired[port] >= cand_sent[port]) begin
+            $display("FAIL sch_loop_tb: port %0d retired with nothing taken", port);
+            $fatal(1, "retire without a candidate");
+          end
+          cand_retired[port] = cand_retired[port] + 1;
+        end
         free = !cand_valid[port] || cand_ready[port];
         if (cand_valid[port] && cand_ready[port]) begin
           if (cycle > last_cand_cycle[cand_sent[port]]) begin
@@ -379,6 +390,9 @@ module sch_loop_tb
             cand_item[port]  <= blocks[cand_sent[port]];
             cand_valid[port] <= 1'b1;
           end
+        end
+        if (cand_retired[port] < cand_sent[port]) begin
+          held_item[port] <= blocks[cand_retired[port]];
         end
       end
     end
@@ -611,7 +625,8 @@ module sch_loop_tb
     dpcm_seen       = 0;
     fb_seen         = 0;
     for (int port = 0; port < Others; port++) begin
-      cand_sent[port] = 0;
+      cand_sent[port]    = 0;
+      cand_retired[port] = 0;
     end
 
     full_rate = SCENARIO == ScenarioRate || (SCENARIO != ScenarioNoise && frame == 0);
