@@ -1078,16 +1078,13 @@ as the candidate is complete. Once the score is taken and the hold has room
 moves into the hold, and the output register may load the next candidate at
 that edge. Until then the output register keeps the candidate and stalls the
 evaluator, as a full bank did before. The hold keeps the payload until
-``retire``. The block-prediction evaluator has a hold of one entry, so it
-keeps at most two payloads, in the output register and in the hold, where
-there were three before (the output register and two banks). Its stages
-stop only while a finished candidate waits in its last stage, so a candidate
-that waits in the output register for the retire of the block before costs
-the search no clock. The transform evaluator has a hold of two entries (three
-payloads, as before): its output register fills over three clocks and must
-be free again in the fourth, the rest slot, or its whole pipeline loses a
-clock, and at full rate the block before is retired only one clock after the
-block's own launch. The midpoint evaluator keeps its compact output
+``retire``. The transform and block-prediction evaluators have holds of one
+entry, so each keeps at most two payloads, in the output register and in the
+hold, where there were three before (the output register and two banks).
+Their stages stop only while a finished candidate, or a transform component,
+waits in the last stage for the output register, so a candidate that waits
+in the output register for the retire of the block before costs no clock
+while bubbles pass. The midpoint evaluator keeps its compact output
 register (pixels, rate, flat flag, map and second color) and a hold of four
 compact entries, which covers the two queued and the two banked scores of
 each of its candidates. Its midpoint and two-color codes and
@@ -1113,9 +1110,13 @@ the launch (its bank is written at the launch edge and read from offset 0),
 so block N may reach the output register as late as L, which leaves a window
 of three clocks. This bypass holds for the transform and block-prediction
 candidates, while the midpoint and two-color scores come from their queues,
-which run ahead. The transform evaluator's two-entry hold has room for block
-N from L - 2 on, when block N - 2 has been retired. Launches thus
-stay four clocks apart, and the loop of section 11.2 is untouched: the
+which run ahead. The transform output register fills with Y, Co and Cg over
+three clocks and then passes the rest slot, so block N must leave it in the
+clock after it fills. Block N - 1 is retired at L + 1, so block N may fill
+the output register at L and no earlier without stalling the evaluator, and
+the bypass takes its score in that clock. A transform evaluator that runs
+ahead is held back to that point, and then runs at full rate without a
+stall. Launches thus stay four clocks apart, and the loop of section 11.2 is untouched: the
 decision of block N - 1 is still registered at its offset 7 and reaches the
 evaluator at offset 4 of block N.
 

@@ -68,6 +68,7 @@ module sch_ev_xform
   logic depth10;
   logic out_valid;
   logic out_ready;
+  logic hold_ready;
 
   assign flow    = out_ready;
   assign depth10 = SCH_HAS_10BIT && cfg.fmt.depth10;
@@ -593,8 +594,10 @@ module sch_ev_xform
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
-    end else if (flow) begin
-      out_valid <= s9_valid && last_comp;
+    end else if (flow && s9_valid && last_comp) begin
+      out_valid <= 1'b1;
+    end else if (hold_ready) begin
+      out_valid <= 1'b0;
     end
   end
 
@@ -629,26 +632,27 @@ module sch_ev_xform
   assign cand.distortion = out_dist;
   assign cand.cost       = out_cost;
 
-  // Code and reconstruction wait in the hold until the decision retires them.
-  // The output register fills over three clocks and must be free again in
-  // the fourth, the rest slot, or the whole pipeline loses a clock. At full
-  // rate the block before is retired only one clock after this block's
-  // launch, so the hold takes two blocks (section 11.5 of the design
-  // description).
+  // Code and reconstruction wait in the hold until the decision retires them
+  // (section 11.5 of the design description). The stages stop only while a
+  // component waits in stage 9 for the output register, so a candidate that
+  // waits there for the retire of the block before costs no clock while the
+  // rest slot passes.
   sch_cand_hold #(
       .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
-      .DEPTH (2),
+      .DEPTH (1),
       .SCORES(1)
   ) u_hold (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (out_valid),
-      .in_ready   (out_ready),
+      .in_ready   (hold_ready),
       .in_data    ({out_code, out_recon}),
       .score_valid(cand.valid),
       .score_ready(cand.ready),
       .out_data   ({cand.code, cand.recon}),
       .retire     (cand.retire)
   );
+
+  assign out_ready = hold_ready || !s9_valid;
 
 endmodule

@@ -88,12 +88,19 @@ module sch_decide_chk
 
       sch_code_t code_now;
       sch_blk_t  recon_now;
+      sch_code_t code_last;
+      sch_blk_t  recon_last;
       assign code_now  = in_code[index];
       assign recon_now = in_recon[index];
 
+      always_ff @(posedge clk) begin
+        code_last  <= code_now;
+        recon_last <= recon_now;
+      end
+
       a_payload_stable :
       assert property (@(posedge clk) disable iff (!rst_n) at4 |->
-          code_now === $past(code_now) && recon_now === $past(recon_now))
+          code_now === code_last && recon_now === recon_last)
       else $error("%m: payload of candidate %0d changed between offsets 3 and 4", index);
     end else begin : g_absent
       a_no_retire :
