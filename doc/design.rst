@@ -1120,6 +1120,13 @@ stall. Launches thus stay four clocks apart, and the loop of section 11.2 is unt
 decision of block N - 1 is still registered at its offset 7 and reaches the
 evaluator at offset 4 of block N.
 
+Synthesized alone through its flat-port wrapper, the decision went from
+25,666 to 9,478 registers with this hand-off, while the transform,
+block-prediction and midpoint evaluators gained 1,318, 1,259 and 2,260. The
+midpoint evaluator and the decision synthesized together, where the constant
+fields of the midpoint and two-color codes fall away, went from 20,418 to
+13,470 registers.
+
 The cases that bend the schedule behave as follows.
 
 * A late candidate or one out of step with the others only delays the launch,
