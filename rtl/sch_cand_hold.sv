@@ -21,7 +21,7 @@ module sch_cand_hold #(
   // The output register (in_*) offers its scores at once. Once every score is
   // taken and the hold has room, its payload moves into the hold, and the
   // output register may load the next candidate at that edge. The hold keeps
-  // the payload until the decision retires it, oldest first (section 11.5).
+  // the payload until the decision retires it, oldest first.
   logic [SCORES-1:0] scored;
   logic [SCORES-1:0] scored_now;
   logic              room;

@@ -14,7 +14,7 @@ interface sch_cand_if
   // Payload: code and recon show the oldest candidate whose score has been
   // taken and which is not yet retired, from the second clock after the later
   // of its transfer and the retire before, until its own retire. The decision
-  // retires each taken candidate once, at offset 4 of its block (section 11.5).
+  // retires each taken candidate once, at offset 4 of its block.
   logic                  valid;
   logic                  ready;
   sch_tag_t              tag;

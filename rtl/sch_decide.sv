@@ -125,7 +125,7 @@ module sch_decide
   // arrive while a block is being decided. A bank is freed at offset 4, once
   // the block's best non-DPCM candidate is copied. Code and reconstruction
   // stay in the evaluator, which shows those of the oldest candidate not yet
-  // retired, and each candidate is retired at offset 4 (section 11.5). The
+  // retired, and each candidate is retired at offset 4. The
   // DPCM candidate comes over the loop interface, so its slot is unused.
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [Cands-1:0] in_valid;
@@ -237,13 +237,13 @@ module sch_decide
   assign in_code[CandDpcm]       = '0;
   assign in_recon[CandDpcm]      = '0;
 
-  logic                  running;
-  logic      [Cands-1:0] take;
-  logic      [Cands-1:0] bank_ready;
-  logic      [Banks-1:0] bank_valid     [Cands];
-  logic      [Banks-1:0] bank_offered   [Cands];
-  logic      [DistW-1:0] bank_distortion[Cands] [Banks];
-  logic      [CostW-1:0] bank_cost      [Cands] [Banks];
+  logic             running;
+  logic [Cands-1:0] take;
+  logic [Cands-1:0] bank_ready;
+  logic [Banks-1:0] bank_valid     [Cands];
+  logic [Banks-1:0] bank_offered   [Cands];
+  logic [DistW-1:0] bank_distortion[Cands] [Banks];
+  logic [CostW-1:0] bank_cost      [Cands] [Banks];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,11 +255,11 @@ module sch_decide
 
   for (genvar index = 0; index < Cands; index++) begin : g_bank
     if (CAND_PRESENT[index] && index != CandDpcm) begin : g_present
-      logic                  take_bank;
-      logic      [Banks-1:0] valid_q;
-      logic      [Banks-1:0] offered_q;
-      logic      [DistW-1:0] distortion_q[Banks];
-      logic      [CostW-1:0] cost_q      [Banks];
+      logic             take_bank;
+      logic [Banks-1:0] valid_q;
+      logic [Banks-1:0] offered_q;
+      logic [DistW-1:0] distortion_q[Banks];
+      logic [CostW-1:0] cost_q      [Banks];
 
       assign in_ready[index] = running && !valid_q[take_bank];
       assign take[index]     = in_valid[index] && in_ready[index];
@@ -317,9 +317,9 @@ module sch_decide
   // The transform and block-prediction scores may also arrive in the launch
   // clock, into the launch bank, which offset 0 reads. Without that, the
   // transform evaluator, whose output register fills over three clocks after
-  // the retire of the block before last, would miss the launch by a clock
-  // (section 11.5). A take can only go to the launch bank when that bank is
-  // empty, because banks fill and empty in block order.
+  // the retire of the block before last, would miss the launch by a clock.
+  // A take can only go to the launch bank when that bank is empty, because
+  // banks fill and empty in block order.
   always_comb begin
     for (int index = 0; index < Cands; index++) begin
       bank_ready[index] = bank_valid[index][launch_bank] ||

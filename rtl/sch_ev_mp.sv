@@ -274,13 +274,13 @@ module sch_ev_mp
   // second color move into the hold once both scores are taken, and wait
   // there until the decision retires the block, which it does for both
   // candidates in one clock. The codes and reconstructions are formed from
-  // the head of the hold (section 11.5 of the design description).
+  // the head of the hold.
   typedef struct packed {
-    sch_blk_t                   pix;
-    logic     [      RateW-1:0] rate;
-    logic     [BlockPixels-1:0] map;
-    logic                       two;
-    sch_ycc_t                   second;
+    sch_blk_t               pix;
+    logic [RateW-1:0]       rate;
+    logic [BlockPixels-1:0] map;
+    logic                   two;
+    sch_ycc_t               second;
   } held_t;
 
   sch_blk_t                   out_pix;

@@ -63,7 +63,7 @@ module sch_ev_xform
   // The stages advance together and stop only while a finished candidate
   // waits in the output register, so a component never overtakes another.
   // The register is free once its score is taken and its payload has moved
-  // into the hold (section 11.5 of the design description).
+  // into the hold.
   logic flow;
   logic depth10;
   logic out_valid;
@@ -632,11 +632,10 @@ module sch_ev_xform
   assign cand.distortion = out_dist;
   assign cand.cost       = out_cost;
 
-  // Code and reconstruction wait in the hold until the decision retires them
-  // (section 11.5 of the design description). The stages stop only while a
-  // component waits in stage 9 for the output register, so a candidate that
-  // waits there for the retire of the block before costs no clock while the
-  // rest slot passes.
+  // Code and reconstruction wait in the hold until the decision retires them.
+  // The stages stop only while a component waits in stage 9 for the output
+  // register, so a candidate that waits there for the retire of the block
+  // before costs no clock while the rest slot passes.
   sch_cand_hold #(
       .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
       .DEPTH (1),

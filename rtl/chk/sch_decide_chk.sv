@@ -77,10 +77,12 @@ module sch_decide_chk
           .rst_n(rst_n),
           .valid(in_valid[index]),
           .ready(in_ready[index]),
-          .data({in_tag[index], in_qp[index], in_offered[index], in_distortion[index], in_cost[index]})
+          .data({
+            in_tag[index], in_qp[index], in_offered[index], in_distortion[index], in_cost[index]
+          })
       );
 
-      // Payload hand-off (section 11.5): one retire per launched block, at
+      // Payload hand-off: one retire per launched block, at
       // its offset 4, with code and reconstruction unchanged since offset 3.
       a_retire_at_offset :
       assert property (@(posedge clk) disable iff (!rst_n) retire[index] == at4)
