@@ -95,9 +95,14 @@ module sch_ev_bp
   // Output ready
   // ===========================================================================
 
-  logic advance;
+  logic      advance;
+  logic      out_valid;
+  logic      out_ready;
+  logic      hold_ready;
+  sch_code_t out_code;
+  sch_blk_t  out_recon;
 
-  assign advance = !cand.valid || cand.ready;
+  assign advance = out_ready;
 
   // ===========================================================================
   // Block slots
@@ -669,9 +674,11 @@ module sch_ev_bp
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cand.valid <= 1'b0;
-    end else if (advance) begin
-      cand.valid <= q3_valid;
+      out_valid <= 1'b0;
+    end else if (advance && q3_valid) begin
+      out_valid <= 1'b1;
+    end else if (hold_ready) begin
+      out_valid <= 1'b0;
     end
   end
 
@@ -682,9 +689,35 @@ module sch_ev_bp
       cand.offered    <= q3_offered;
       cand.distortion <= dist_next;
       cand.cost       <= q3_cost;
-      cand.code       <= code_next;
-      cand.recon      <= q3_recon;
+      out_code        <= code_next;
+      out_recon       <= q3_recon;
     end
   end
+
+  // ===========================================================================
+  // Payload hold
+  // ===========================================================================
+
+  // Code and reconstruction wait in the hold until the decision retires them.
+  // The stages stop only while a finished block in q3 cannot land in the
+  // output register, so a candidate waiting there for the retire of the block
+  // before costs the search no clock.
+  sch_cand_hold #(
+      .WIDTH ($bits(sch_code_t) + $bits(sch_blk_t)),
+      .DEPTH (1),
+      .SCORES(1)
+  ) u_hold (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (out_valid),
+      .in_ready   (hold_ready),
+      .in_data    ({out_code, out_recon}),
+      .score_valid(cand.valid),
+      .score_ready(cand.ready),
+      .out_data   ({cand.code, cand.recon}),
+      .retire     (cand.retire)
+  );
+
+  assign out_ready = hold_ready || !q3_valid;
 
 endmodule
