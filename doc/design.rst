@@ -156,16 +156,21 @@ above that its window and k reach. The nearest of these lies at least ``C - 2``
 blocks back in coding order, where ``C`` is the frame width in blocks, so
 only a frame under 80 pixels wide waits for them, whatever its slices.
 
-The midpoint, transform and block-prediction evaluators each take a block
-into a skid register (``sch_skid``) whenever it is empty, so none of them
-holds the store's fork while its own candidate waits for the decision. A
-block moves from the skid into the input register four clocks after the
-block before, and the latencies below count from that move. The midpoint
-evaluator keeps a block four clocks in its input register and sums the
-distortion of one group of four pixels a clock. The transform evaluator
-works on one component a clock and gives its candidate 12 clocks after the
-move, and the block-prediction evaluator searches eight offsets a clock and
-gives its candidate 11 clocks after the move. The DPCM evaluator and the
+The midpoint and transform evaluators each take a block into a skid
+register (``sch_skid``) whenever it is empty, so neither holds the store's
+fork while its own candidate waits for the decision. A block moves from the
+skid into the input register four clocks after the block before, and their
+latencies count from that move. The midpoint evaluator keeps a block four
+clocks in its input register and sums the distortion of one group of four
+pixels a clock. The transform evaluator works on one component a clock and
+gives its candidate 12 clocks after the move. The block-prediction evaluator
+takes a block into one of two slots, where the block stays until its
+quantizer stage has read it (section 12.2). It searches eight offsets a clock
+and gives its candidate 11 clocks after the search starts. After an idle
+spell it takes the third block 8 clocks after the first, and every later
+block within 4 clocks of the one before. Every evaluator keeps the code and
+reconstruction of a candidate whose score the decision has taken in a hold
+until the decision retires it (section 11.5). The DPCM evaluator and the
 decision launch a block every four clocks and take it through a fixed
 schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
@@ -182,7 +187,8 @@ of four pixels per clock from its ring.
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
 the AXI ready signals. It then fills the mux output queues (two commands and
-eight beats), the balance and segment FIFOs (sixteen and eight entries), the step
+eight beats), the word queues of the substreams (24 words for each component
+and 8 for the header) and the segment FIFO (eight entries), the step
 register, the coder, the decision and the evaluator, and reaches the block
 queue of the ingest (three entries). The block reader stops, the ring fills
 and ``s_axis_tready`` falls.
@@ -249,6 +255,7 @@ Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
+Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
