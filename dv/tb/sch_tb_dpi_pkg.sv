@@ -124,6 +124,7 @@ package sch_tb_dpi_pkg;
 
   import "DPI-C" function int tb_check_memory(input int id);
   import "DPI-C" function int tb_enc_pending();
+  import "DPI-C" function int tb_enc_modes(input int id);
   import "DPI-C" function int tb_enc_last_headroom(input int id);
   import "DPI-C" function int tb_cfg_forced_reserve();
   import "DPI-C" function int tb_mem_load(

@@ -723,6 +723,18 @@ extern "C" int tb_check_memory(int id) {
 // Frames whose encoder reconstruction is not yet complete
 extern "C" int tb_enc_pending() { return int(encode_queue.size()); }
 
+// Modes of the model's coding of frame id, one bit for each
+extern "C" int tb_enc_modes(int id) {
+  auto found = encode_frames.find(id);
+  if (found == encode_frames.end()) {
+    fail("no encoded frame %d to list the modes of", id);
+    return 0;
+  }
+  int modes = 0;
+  for (const auto& block : found->second->blocks) modes |= 1 << block.second.mode;
+  return modes;
+}
+
 // Smallest budget any slice of frame id has left for its last block once
 // the tail reserve is set aside, B - T - U(NB - 1), from the model's costs
 extern "C" int tb_enc_last_headroom(int id) {

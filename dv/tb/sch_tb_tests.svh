@@ -32,8 +32,9 @@ endtask
 // Memory, reconstruction and ENC_FRAMES after a frame has completed
 task automatic check_encoded(input int id);
   void'(tb_check_memory(id));
-  expect_true($sformatf("frame %0d: every block of the frame was reconstructed", id),
-              tb_enc_pending() == 0);
+  if (RecMonitors)
+    expect_true($sformatf("frame %0d: every block of the frame was reconstructed", id),
+                tb_enc_pending() == 0);
   enc_count++;
   expect_register(RegEncFrames, enc_count);
 endtask
@@ -80,9 +81,11 @@ task automatic decode_expected(input int frames, input int flags);
   expect_true($sformatf("BP_UNSUPPORTED is %0d, model %0d", status[IrqBpUnsupported], flags >> 1 & 1
               ), status[IrqBpUnsupported] == flags[1]);
   expect_register(RegDecFrames, tb_panel_frames() - dec_base);
-  expect_true($sformatf(
-              "decoder reconstructed %0d frames, output %0d", tb_dec_rec_frames(), tb_panel_frames()
-              ), tb_dec_rec_frames() == tb_panel_frames());
+  if (RecMonitors)
+    expect_true(
+        $sformatf(
+        "decoder reconstructed %0d frames, output %0d", tb_dec_rec_frames(), tb_panel_frames()),
+        tb_dec_rec_frames() == tb_panel_frames());
 endtask
 
 task automatic decode(input int frames);
@@ -1670,6 +1673,27 @@ task automatic test_random();
 endtask
 
 // =============================================================================
+// Synthesized netlist
+// =============================================================================
+
+// Four slices of a 10-bit image that the model codes with every mode. The
+// slices in memory must equal the model's, so the netlist has coded every
+// mode as well, and the decoder reads them back.
+task automatic test_gls_frame();
+  tb_cfg_t cfg;
+  int      id;
+  int      modes;
+  cfg = cfg_make(128, 12, 64, 6, 1, 10, 32'h0001_0000);
+  cfg.qp_init = 0;
+  configure(cfg);
+  encode("ppm:gradients10", FaultNone, 0, 0, id);
+  modes = tb_enc_modes(id);
+  expect_true($sformatf("frame %0d codes modes 0x%02h, expected 0x%02h", id, modes, MaskAll),
+              modes == MaskAll);
+  decode(1);
+endtask
+
+// =============================================================================
 // Test selection
 // =============================================================================
 
@@ -1724,11 +1748,13 @@ task automatic run_test();
     "corrupt_wide": test_corrupt_wide();
     "no10": test_no10();
     "random": test_random();
+    "gls_frame": test_gls_frame();
     default: tb_fail($sformatf("unknown test %s", test_name));
   endcase
   waiting_for = "the last checks";
   wait_cycles(50);
-  expect_true("no encoded frame is left incomplete", tb_enc_pending() == 0);
+  if (RecMonitors) expect_true("no encoded frame is left incomplete", tb_enc_pending() == 0);
   expect_true("no decoded frame is left incomplete", tb_panel_busy() == 0);
-  expect_true("no decoder reconstruction is left incomplete", tb_dec_rec_open() == 0);
+  if (RecMonitors)
+    expect_true("no decoder reconstruction is left incomplete", tb_dec_rec_open() == 0);
 endtask

@@ -7,7 +7,8 @@ module tb #(
     parameter int    SCH_HAS_BP    = 1,
     parameter string TEST          = "regs",
     parameter string IMAGES        = "build/tb/images",
-    parameter int    MODES         = 31
+    parameter int    MODES         = 31,
+    parameter int    RESET_CLOCKS  = 4
 );
 
   import sch_tb_regs_pkg::*;
@@ -256,6 +257,13 @@ module tb #(
   // Reconstruction monitors
   // ===========================================================================
 
+  // Nothing in a synthesized netlist reads the reconstruction interfaces, so
+  // synthesis removes them. A netlist run checks slices and pixels only.
+`ifdef SCH_TB_NETLIST
+  localparam bit RecMonitors = 1'b0;
+`else
+  localparam bit RecMonitors = 1'b1;
+
   always @(posedge clk) begin
     if (rst_n) begin
       if ($isunknown(dut.enc_rec.valid)) tb_fail("enc_rec.valid is unknown");
@@ -268,6 +276,7 @@ module tb #(
                int'(dut.dec_rec.qp), dut.dec_rec.pix);
     end
   end
+`endif
 
   // ===========================================================================
   // APB driver
@@ -473,6 +482,39 @@ module tb #(
   // Reset
   // ===========================================================================
 
+  // Every control output must be known on the first clock after reset, even
+  // when the block started with every register and memory unknown.
+  function automatic logic [9:0] control_outputs();
+    return {
+      s_axis_tready,
+      m_axis_tvalid,
+      m_axi_awvalid,
+      m_axi_wvalid,
+      m_axi_bready,
+      m_axi_arvalid,
+      m_axi_rready,
+      pready,
+      pslverr,
+      irq
+    };
+  endfunction
+
+  task automatic check_known_after_reset();
+    logic [9:0] control;
+    control = control_outputs();
+    tb_count_register();
+    if ($isunknown(control))
+      tb_fail($sformatf("control outputs %b on the first clock after reset", control));
+    else tb_note($sformatf("control outputs %b on the first clock after reset", control));
+  endtask
+
+`ifdef SCH_TB_NETLIST
+  initial begin
+    #(ClockHalf - 1);
+    tb_note($sformatf("control outputs %b before the first clock", control_outputs()));
+  end
+`endif
+
   task automatic reset_block(input int cycles = 4);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -514,10 +556,13 @@ module tb #(
     $display("START tb %s: seed %0d, SCH_HAS_10BIT %0d, SCH_HAS_BP %0d, modes 0x%02h", test_name,
              seed, SCH_HAS_10BIT, SCH_HAS_BP, MODES);
     rst_n = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (RESET_CLOCKS) @(posedge clk);
     tb_reset_models();
     rst_n <= 1'b1;
     @(posedge clk);
+`ifdef SCH_TB_NETLIST
+    check_known_after_reset();
+`endif
     run_test();
     finish_test();
   end

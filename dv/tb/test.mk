@@ -104,6 +104,9 @@ $(eval $(call tb_test_once,throughput_64_cap,throughput_64_cap,default,158))
 # Every mode on the rate8 frames, once, from a random start of sch_top
 $(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
 
+# The scenario of the gate-level runs (make pnr-gls-top), on the RTL
+$(eval $(call tb_test_once,gls_frame,gls_frame,default,301))
+
 ifeq ($(TB_LONG),1)
 $(eval $(call tb_test_once,throughput_64_rs,throughput_64,default,1520,sch_top))
 $(eval $(call tb_test,throughput_flat,throughput_flat,default,153))
