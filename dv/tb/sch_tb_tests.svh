@@ -1683,6 +1683,7 @@ task automatic test_gls_frame();
   tb_cfg_t cfg;
   int      id;
   int      modes;
+  cycle_limit = 20_000;
   cfg = cfg_make(128, 12, 64, 6, 1, 10, 32'h0001_0000);
   cfg.qp_init = 0;
   configure(cfg);

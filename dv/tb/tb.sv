@@ -503,9 +503,12 @@ module tb #(
     logic [9:0] control;
     control = control_outputs();
     tb_count_register();
-    if ($isunknown(control))
+    // Nothing after an unknown handshake can be judged, so the test ends.
+    if ($isunknown(control)) begin
       tb_fail($sformatf("control outputs %b on the first clock after reset", control));
-    else tb_note($sformatf("control outputs %b on the first clock after reset", control));
+      finish_test();
+    end
+    tb_note($sformatf("control outputs %b on the first clock after reset", control));
   endtask
 
 `ifdef SCH_TB_NETLIST
