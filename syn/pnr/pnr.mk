@@ -140,6 +140,8 @@ pnr_gls_netlist    = $(PNR_ROOT)/$(1)/flow/results/ihp-sg13g2/$(1)/base/6_final.
 pnr-gls:
 	@status=0; for test in $(PNR_GLS_TESTS); do \
 	  $(MAKE) --no-print-directory pnr-gls-$$test || status=1; done; \
+	for test in $(PNR_GLS_TOP_TESTS); do \
+	  $(MAKE) --no-print-directory pnr-gls-top-$$test || status=1; done; \
 	exit $$status
 
 pnr-gls-%:
@@ -160,3 +162,55 @@ pnr-gls-%:
 	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_ROOT)/gls/$*/sim.log; then \
 	  echo "PASS pnr-gls $*"; \
 	else tail -n 20 $(PNR_ROOT)/gls/$*/sim.log; echo "FAIL pnr-gls $* (exit $$status)"; exit 1; fi
+
+# =============================================================================
+# Gate-level simulation of the whole design
+# =============================================================================
+
+# The top-level testbench runs on the netlist of make synth (default build),
+# which a module of the RTL's name and parameters in gls/ joins to the
+# testbench. The reset test holds reset for the one clock that the interface
+# datasheet asks. A test gives the seed and the testbench parameters.
+PNR_GLS_TOP_TESTS ?= frame reset
+
+PNR_GLS_TOP_frame := 301 TEST=\"gls_frame\"
+PNR_GLS_TOP_reset := 302 TEST=\"gls_frame\" RESET_CLOCKS=1
+
+PNR_GLS_TOP_NETLIST ?= $(BUILD)/synth/sch_top.default/sch_top.v
+PNR_GLS_TOP_LIST    := $(PNR_SCRIPTS)gls/sch_top_gls.f
+PNR_GLS_TOP_MODELS  := $(PNR_CELL_MODELS) \
+  $(foreach macro,$(MACROS),$(PNR_SRAM)/verilog/$(macro).v) \
+  $(PNR_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+
+pnr_gls_top_seed       = $(word 1,$(PNR_GLS_TOP_$(1)))
+pnr_gls_top_parameters = $(wordlist 2,$(words $(PNR_GLS_TOP_$(1))),$(PNR_GLS_TOP_$(1))) \
+  IMAGES=\"$(TB_IMAGES)\"
+
+.PHONY: pnr-gls-top
+
+pnr-gls-top:
+	@status=0; for test in $(PNR_GLS_TOP_TESTS); do \
+	  $(MAKE) --no-print-directory pnr-gls-top-$$test || status=1; done; \
+	exit $$status
+
+# The netlist's top takes another name, so that the module in gls/ can take
+# the RTL's.
+pnr-gls-top-%: $(TB_MANIFEST)
+	@test -n "$(PNR_GLS_TOP_$*)" || { echo "pnr-gls top-$*: no such test"; exit 1; }
+	@for file in $(PNR_GLS_TOP_NETLIST) $(PNR_GLS_TOP_LIST) $(PNR_GLS_TOP_MODELS); do \
+	  test -f $$file || { echo "missing $$file"; echo "FAIL pnr-gls top-$*"; exit 1; }; done
+	@rm -rf $(PNR_ROOT)/gls/top-$*
+	@mkdir -p $(PNR_ROOT)/gls/top-$*
+	@sed 's/^module sch_top(/module sch_top_netlist(/' $(PNR_GLS_TOP_NETLIST) \
+	  > $(PNR_ROOT)/gls/top-$*/sch_top_netlist.v
+	@grep -q '^module sch_top_netlist(' $(PNR_ROOT)/gls/top-$*/sch_top_netlist.v || \
+	  { echo "$(PNR_GLS_TOP_NETLIST) holds no module sch_top"; echo "FAIL pnr-gls top-$*"; exit 1; }
+	@echo "pnr-gls top-$*: log in $(PNR_ROOT)/gls/top-$*/sim.log"
+	@status=0; $(call pnr_gls_cmd,$(PNR_GLS_TOP_LIST),tb,$(call pnr_gls_top_seed,$*),\
+	  $(call pnr_gls_top_parameters,$*),$(PNR_ROOT)/gls/top-$*/sch_top_netlist.v,\
+	  $(PNR_GLS_TOP_MODELS),$(PNR_ROOT)/gls/top-$*/cache,FUNCTIONAL SCH_TB_NETLIST) \
+	  > $(PNR_ROOT)/gls/top-$*/sim.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_ROOT)/gls/top-$*/sim.log && \
+	  grep -q 'on the first clock after reset' $(PNR_ROOT)/gls/top-$*/sim.log; then \
+	  echo "PASS pnr-gls top-$*"; \
+	else tail -n 20 $(PNR_ROOT)/gls/top-$*/sim.log; echo "FAIL pnr-gls top-$* (exit $$status)"; exit 1; fi
