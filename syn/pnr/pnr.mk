@@ -211,6 +211,6 @@ pnr-gls-top-%: $(TB_MANIFEST)
 	  $(PNR_GLS_TOP_MODELS),$(PNR_ROOT)/gls/top-$*/cache,FUNCTIONAL SCH_TB_NETLIST) \
 	  > $(PNR_ROOT)/gls/top-$*/sim.log 2>&1 || status=$$?; \
 	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_ROOT)/gls/top-$*/sim.log && \
-	  grep -q 'on the first clock after reset' $(PNR_ROOT)/gls/top-$*/sim.log; then \
+	  grep -q '^note: control outputs [01]* on the first clock after reset' $(PNR_ROOT)/gls/top-$*/sim.log; then \
 	  echo "PASS pnr-gls top-$*"; \
 	else tail -n 20 $(PNR_ROOT)/gls/top-$*/sim.log; echo "FAIL pnr-gls top-$* (exit $$status)"; exit 1; fi
