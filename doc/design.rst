@@ -1266,3 +1266,83 @@ with its latest path inside the DPCM evaluator, and the run that keeps
 ``sch_ev_bp`` apart (``SYNTH_KEEP=sch_ev_bp``) met it by 0.01 ns, with its
 latest path from the decision into the DPCM evaluator. No evaluator path was
 among the latest paths of either run.
+
+12.3 Gate-Level Runs of the Whole Design
+----------------------------------------
+
+``make pnr-gls-top``, which ``make pnr-gls`` runs after the unit tests,
+runs the top-level testbench on the netlist that ``make synth`` writes for
+the default build. The whole design is not laid out (section 12.1), so the
+netlist is that of synthesis. It runs with the standard-cell models of the
+PDK and the functional models of its SRAM macros, with zero delay. No SDF
+is read, and the specify blocks and timing checks of the models are off.
+Neither model sets an initial value, so every register and every word of
+every macro starts at x.
+
+The testbench is compiled with ``SCH_TB_NETLIST`` defined. A module
+``sch_top`` in ``syn/pnr/gls/`` with the parameters and ports of the RTL
+holds the netlist, whose top is renamed in the build folder, and passes its
+outputs on 1 ns after the clock edge, as in section 12.1. The protocol
+checker of the testbench binds to that module as it does to the RTL. The
+checkers of ``rtl/chk/`` are left out, because the modules they bind to no
+longer exist in the netlist. Nothing in the design reads the reconstruction
+interfaces that the testbench monitors, so synthesis removes them, and the
+block checks (mode, QP, reconstruction and error bound of every block) are
+off in these runs. Every slice in memory is still compared with the model
+byte for byte and every output pixel with the model's decoding. The kit's
+SRAM model takes an unknown enable as low, so it would neither write nor
+read, and the unknown would go unseen. A checker bound into the SRAM models
+therefore fails the run when an enable of a macro is unknown out of reset
+or its address is unknown while it is enabled.
+
+Both tests run the scenario ``gls_frame``, which the RTL runs as
+``tb_gls_frame`` with the block checks on. It programs a frame of 128 by 12
+pixels, 10-bit at 10 bpp, in four slices of 64 by 6 with ``QP_INIT`` 0,
+encodes the top left of the ``gradients10`` test image, checks the four
+slices, and decodes them. The test also checks that the model's coding of
+the frame uses all five modes, so slices that equal the model's show that
+the netlist coded every mode too. The reset test holds ``rst_n`` low for one
+clock, as the interface datasheet (section 3.7) asks, where the other test
+keeps the testbench's four clocks. On the first clock after reset, both
+check that the ten control outputs are known: ``s_axis_tready``,
+``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
+A run with any of them unknown fails and ends there.
+
+The results on the flat netlist of the current RTL (``make synth``,
+1,058,752 cells, 126,566 registers and 28 SRAM macros) are listed in the
+following table (``make pnr-gls-top-<test>``).
+
+======  =====  ==============================  ======  ======
+Test    Reset  Control outputs after reset     Clocks  Result
+======  =====  ==============================  ======  ======
+frame   4      known, ``pready`` alone high    1,220   passed
+reset   1      known, ``pready`` alone high    1,217   passed
+======  =====  ==============================  ======  ======
+
+Each run checked 4 slices, 1,536 output pixels in one frame, 184 AXI
+transfers and 55 register values. The RTL run checks the same slices,
+pixels and transfers, and 96 blocks each way besides. Before the first
+clock, six of the ten control outputs were x. Both runs together took about
+one minute and at most 1.6 GB. Both tests also passed on the netlist of a
+run that keeps the fourteen units of section 12 apart (``SYNTH_KEEP``).
+
+The checks were probed with the deliberate test bugs of the following
+table, each applied to a copy of the netlist and never to the design or the
+build. Each probe was run on both netlists with the same result.
+
+============================================  ======  ==========================================
+Change in a copy of the netlist               Test    Result
+============================================  ======  ==========================================
+One XOR cell in the entropy coder made XNOR   frame   failed, all 4 slices differ from the model
+Register of ``m_axi_awvalid`` fed from its    reset   failed, ``m_axi_awvalid`` x on the first
+own output, so it keeps its x                         clock after reset
+``A_MEN`` of one 512x64 macro of the          frame   failed, the SRAM checker from the first
+reconstruction tied to x                              clock after reset, and no decoded frame
+                                                      equal to the model's
+============================================  ======  ==========================================
+
+These runs leave much to the unit tests and the RTL tests. They check no
+timing, since no layout of the whole design exists, they run the default
+build alone, and they judge one small frame by its slices and pixels,
+without the block checks.
