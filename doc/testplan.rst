@@ -662,8 +662,9 @@ rows nor leave a partial table.
 
 A row whose test is ``equiv`` is proved instead. ``prove.py`` has eqy read
 the original and the mutated module with their packages, and eqy proves each
-partition of the matched points equal by induction over five clocks. An
-unproven or failed proof counts as a survivor.
+partition of the matched points equal by induction over five clocks. A unit
+with a two-copy harness of its own is proved by SymbiYosys instead, as
+section 5.3 describes. An unproven or failed proof counts as a survivor.
 
 ``make mutants`` runs the rows of the units that have joined the run, and
 ``run.py --rows`` runs single rows. The states of a row are listed in the
@@ -701,6 +702,7 @@ and the tests named below were written for them.
 Row    Unit                         Test                          State
 =====  ===========================  ============================  ==========
 M043   ``sch_dec_parse_rate``       ``dec_parse_rc_small``        killed
+M044   ``sch_dec_parse_rate``       ``equiv``                     proved
 M051   ``sch_mux_context``          ``mux_context_short``         killed
 M052   ``sch_mux_context``          ``mux_context``               killed
 M057   ``sch_regs_apb``             ``regs_default``              killed
@@ -737,35 +739,64 @@ then takes the burst count of the clock before the frame mark and ends the
 frame one response early. With the row mark in every frame the mutant meets
 every frame-end check (seeds 1 to 3, 400 frames each).
 
-5.3 Open row M044
------------------
+5.3 Row M044
+------------
 
-M044 sets the reset value of ``ahead_start`` to one. After a reset it starts
-one look-ahead of the next block's k and QP on the tag of the restarted
-block sequencer. That look-ahead writes only registers that are not reset
-(the count of one slice column, the look-ahead QP and k, and the look-ahead
-position). The column is 0, whose count the frame start overwrites. When the
-reset lasts one clock, the sequencer's position flags still come from the
-power-up value of the parser's frame register in that clock, and the column
-can be 1. Column 1's count is then written again by the first look-ahead
-that reaches the column in the first frame after the reset, which is the
-first block of its slice, before any look-ahead reads it. The look-ahead QP
-and k are overwritten within two clocks of the frame start, while the first
-block's step 3 fires four clocks after the frame start at the earliest. All
-of this holds when no step fires and no group or block is reported between a
-reset and the first frame start, which is the parser's frame sequencing
-(design description, section 6).
+M044 sets the reset value of ``ahead_start`` to one. After every reset the
+mutant starts one look-ahead of the next block's k and QP on the tag that the
+block sequencer shows in the first clock after the reset. A reset of one
+clock is legal (interface datasheet, section 3.7), and the tag can then still
+come from the power-up value of the parser's frame register, so the stray
+look-ahead can step the QP delay count of any slice column. It also loads the
+look-ahead QP and k and sets the ready flag of the look-ahead. The decoder is
+idle after a reset, so no step fires before the next frame start, which
+clears the ready flag and starts a look-ahead of its own that overwrites QP
+and k two clocks later. A column's count is restarted by the first block of
+the column in every slice before any other block reads it. The mutated value
+is therefore never seen at the ports of the unit, and no test can kill it.
 
-The argument was made by reading and is not proved. ``prove.py`` cannot
-state it, because eqy matches the two copies point by point and the changed
-reset value fails at its own point. A SymbiYosys harness was tried that runs
-both copies from one shared power-up value, with the block sequencer driving
-the tag. Its helper invariant that the look-ahead targets column 0 failed in
-the base case on the one-clock reset described above, and closing the proof
-needs the sequencer's raster order as an invariant. A PDR run was stopped
-when building the model of the two copies of the k store ran the machine
-short of memory. No test can kill the mutant without firing a step before
-the first frame start, which the parser never does.
+``prove.py`` proves M044 equivalent with a two-copy harness, because eqy
+matches the two copies point by point and the changed reset value fails at
+its own point. The harness runs the original and the mutant from one
+power-up state with shared inputs and a reset of any length at any clock,
+and asserts in every clock that ``step_k`` and ``block_qp`` are equal. It
+also asserts the invariants that make the proof inductive: every register
+outside the look-ahead is equal, the look-ahead registers are equal once a
+frame start has followed the last reset, and the count of a slice column is
+equal once the column has been started since that frame start. SymbiYosys
+proves it by k-induction of depth 1 with bitwuzla in about 40 seconds. The
+k store is replaced by a stand-in whose reads return one free word shared by
+both copies. The harness asserts that both copies write the store alike and
+that they read one address whenever both read in one clock, so the stand-in
+behaves as one memory with any content.
+
+The proof rests on the assumptions in the following table, each a property
+of the parser around the unit.
+
+=============================================  ==============================
+Assumption                                     Source
+=============================================  ==============================
+Every step 3 finds the look-ahead ready,       ``a_ahead_in_time`` of the
+also in a clock of reset                       parser checker, which the
+                                               parser tests check out of
+                                               reset
+The k store is never read and written in one   ``a_port_shared`` of the
+clock                                          parser checker
+After a frame start, a block that is not the   slice format (QP delay per
+first of its slice column reads the count of   slice) and the raster order of
+a column whose first block has been looked     the block sequencer (design
+ahead since that frame start                   description, section 6)
+=============================================  ==============================
+
+The first assumption is checked by the checker only out of reset. In a clock
+of reset the parser's registers still hold their values from before it, so a
+step 3 in that clock follows the same sequencing. The third is not checked by
+any assertion. A cover run of the same harness (depth 8) reaches the
+mutant's stray look-ahead into a column other than 0 followed by a step 3
+after the next frame start, in five clocks, so the assumptions leave the case
+of the mutant open. The harness does not prove M043, nor a mutant that loads
+``block_qp`` from the look-ahead's own QP, and both end with a failed
+induction step.
 
 6 Formal Proofs
 ===============

@@ -4,6 +4,8 @@
 # =============================================================================
 
 import argparse
+import os
+import re
 import shutil
 import subprocess
 import sys
@@ -52,6 +54,82 @@ def eqy_config(gold, gate, file, top):
     )
 
 
+# =============================================================================
+# Two-copy proof
+# =============================================================================
+
+# A unit whose mutant cannot be matched point by point, such as a changed
+# reset value, has a harness of its own in proofs/. It runs the original and
+# the renamed mutant from one power-up state, states the assumptions the
+# proof rests on, and is proved by k-induction.
+def harness_files(root, top):
+    return sorted((root / "dv/mutants/proofs").glob(f"{top}_*.sv"))
+
+
+def renamed_gate(gate, file, top, work):
+    text = (gate / file).read_text()
+    renamed, count = re.subn(rf"^module {top}\b", f"module {top}_gate", text, count=1, flags=re.M)
+    path = work / f"{top}_gate.sv"
+    path.write_text(renamed)
+    return path if count == 1 else None
+
+
+def miter_script(gold, file, top, gate_path, harness):
+    files = sources(gold, file)[:-1] + [str(path) for path in harness]
+    files += [str(gold / file), str(gate_path)]
+    return f"read_slang {' '.join(files)} --top {top}_miter\nprep -top {top}_miter\n"
+
+
+def sby_config(gold, file, top, gate_path, harness):
+    return "[options]\nmode prove\ndepth 1\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n" + (
+        miter_script(gold, file, top, gate_path, harness)
+    )
+
+
+def miter_reads(gold, file, top, gate_path, harness, work, name):
+    script = work / f"read_{name}.ys"
+    script.write_text(miter_script(gold, file, top, gate_path, harness))
+    result = subprocess.run(
+        ["yosys", "-q", "-l", str(work / f"read_{name}.log"), str(script)],
+        capture_output=True,
+        text=True,
+    )
+    return result.returncode == 0
+
+
+# The harness is read first with the original in both places, then with the
+# mutant, so that a mutant that does not read is told from a harness that
+# does not.
+def prove_two_copies(gold, gate, file, top, work, harness):
+    (work / "original").mkdir()
+    original = renamed_gate(gold, file, top, work / "original")
+    gate_path = renamed_gate(gate, file, top, work)
+    if gate_path is None or not miter_reads(gold, file, top, gate_path, harness, work, "gate"):
+        print(f"mutated {top} does not read")
+        return 1
+    print(f"START prove.py: {top}, original against mutant in two copies")
+    if original is None or not miter_reads(gold, file, top, original, harness, work, "gold"):
+        print(f"FAIL prove.py: the two-copy harness of {top} does not read")
+        return 1
+    config = work / "proof.sby"
+    config.write_text(sby_config(gold, file, top, gate_path, harness))
+    result = subprocess.run(
+        ["sby", "-f", str(config), "-d", str(work / "sby")],
+        capture_output=True,
+        text=True,
+        env={**os.environ, "TMPDIR": "/tmp"},
+    )
+    (work / "proof.log").write_text(result.stdout + result.stderr)
+    summary = [line.strip() for line in result.stdout.splitlines() if "DONE" in line]
+    print("\n".join(summary[-1:]))
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout:
+        print(f"PASS prove.py: {top} proved equivalent to its mutant by its two-copy harness")
+        return 0
+    print(f"FAIL prove.py: {top} not proved equivalent (exit {result.returncode})")
+    print(result.stdout[-2000:], end="")
+    return 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--gold", type=Path, required=True, help="tree with the original module")
@@ -66,6 +144,12 @@ def main():
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
+
+    harness = harness_files(arguments.gold.resolve(), top)
+    if harness:
+        return prove_two_copies(
+            arguments.gold.resolve(), arguments.gate.resolve(), arguments.file, top, work, harness
+        )
 
     # A mutant that does not read is a build error, an original that does not
     # read fails the proof.
