@@ -284,3 +284,63 @@ following table.
        memory of 200 cycles while data arrives),
        ``formal-sch_fm_agent.outstanding``,
        ``formal-sch_fm_agent.zero_credit``
+
+6 Review of the Candidate Hand-off
+==================================
+
+The decision now keeps only the scores of the candidates, and each
+evaluator holds the code and reconstruction of its taken candidates until a
+retire pulse at offset 4 (design description, sections 2 and 11.5). A
+reviewer worked the hand-off clock by clock from the requirements and the
+documents alone, without the RTL: a transform candidate two blocks ahead of
+a late midpoint candidate, a late block-prediction candidate, a full code
+queue, block N + 1 launched at offset 3 of block N while the payload of N + 1
+waits in the output register, a segment and a slice start, a reset of one
+clock in mid-block, and the full-rate pace with the transform's output
+register loading after the retire. The capacity of the holds, the payload at
+offsets 3 and 4 and the pace of four clocks per block held in every case
+worked. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Block N has its transform, block-prediction and two-color scores in
+       the banks, the DPCM evaluator holds it and the code queue has room.
+       The midpoint evaluator is late, and the midpoint score of N is valid
+       for the first time in clock t. Section 11.1 counts a score that
+       arrives in the launch clock as present for every non-DPCM candidate,
+       so N launches in t. At offset -1, which is t, the decision takes the
+       tag, QPrc and lambda from the midpoint bank, but the score enters
+       the midpoint queue at the end of t and reaches the bank at t + 1 at
+       the earliest. The bank still holds block N - 2, whose tag, QPrc and
+       lambda would be taken for N. Section 11.5 allows the same-clock count
+       for the transform and block-prediction candidates only, which
+       contradicts section 11.1.
+     - serious
+     - open
+     - the late-evaluator test of the decision on the new interface
+       (``sch_decide_late_retire_tb``), whose midpoint evaluator is at times
+       the last to answer and which counts the launches in the clock of a
+       score's arrival for each candidate
+   * - H2
+     - Block N - 1 launches in clock L and block N in L + 8. Section 11.3
+       forms U and the room of block N at its offset 2 (clock L + 11) from
+       the DPCM cost of block N - 1, but the loop interface states that the
+       DPCM result holds from offset 6 to 9 only, which for N - 1 ends with
+       clock L + 10. An evaluator built to that text hands the decision a
+       stale cost. In ``decide_late`` (seed 61) an evaluator model that
+       drove noise after offset 9 made the decision code block 5 of the
+       first frame as midpoint where the model chose DPCM. The general rule
+       of section 11.1, that a register holds until the next block's offset
+       k, covers the case, but the loop interface does not say so.
+     - minor
+     - open
+     - ``decide_late`` (its DPCM evaluator holds the result until the next
+       block's offset 6)
