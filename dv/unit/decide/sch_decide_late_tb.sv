@@ -390,6 +390,7 @@ module sch_decide_late_tb
   int unsigned next_waiting;
   int unsigned bank_waits;
   int unsigned held_late;
+  int unsigned arrival_launches [Others];
 
   // Issue, candidate ports and the DPCM evaluator run in this one block, so
   // that their order within a clock is fixed. Each clock they act on what the
@@ -414,6 +415,12 @@ module sch_decide_late_tb
         end else begin
           if (launch_seen && cycle - last_launch < LaunchSpacing) begin
             fail($sformatf("launches %0d clocks apart", cycle - last_launch));
+          end
+          // candidates taken in the launch clock itself
+          for (int port = 0; port < Others; port++) begin
+            if (cand_valid[port] && cand_ready[port] && sent[port] == launched) begin
+              arrival_launches[port]++;
+            end
           end
           answer.block       = launched;
           answer.launched_at = cycle;
@@ -833,6 +840,10 @@ module sch_decide_late_tb
     $display(
         "sch_decide_late_tb: candidate waits %0d, DPCM late %0d, coder stalls %0d, latencies %0d",
         bank_waits, held_late, stall_cycles, latency_checked);
+
+    $display(
+        "sch_decide_late_tb: launches with the score arriving, xform %0d bp %0d mid %0d two %0d",
+        arrival_launches[0], arrival_launches[1], arrival_launches[2], arrival_launches[3]);
 
     // cases the stimulus must reach
     missing = "";
