@@ -764,7 +764,8 @@ also asserts the invariants that make the proof inductive: every register
 outside the look-ahead is equal, the look-ahead registers are equal once a
 frame start has followed the last reset, and the count of a slice column is
 equal once the column has been started since that frame start. SymbiYosys
-proves it by k-induction of depth 1 with bitwuzla in about 40 seconds. The
+proves it by k-induction of depth 1 with bitwuzla, and the proof and the
+cover take about a minute. The
 k store is replaced by a stand-in whose reads return one free word shared by
 both copies. The harness asserts that both copies write the store alike and
 that they read one address whenever both read in one clock, so the stand-in
@@ -791,12 +792,13 @@ ahead since that frame start                   description, section 6)
 The first assumption is checked by the checker only out of reset. In a clock
 of reset the parser's registers still hold their values from before it, so a
 step 3 in that clock follows the same sequencing. The third is not checked by
-any assertion. A cover run of the same harness (depth 8) reaches the
-mutant's stray look-ahead into a column other than 0 followed by a step 3
-after the next frame start, in five clocks, so the assumptions leave the case
-of the mutant open. The harness does not prove M043, nor a mutant that loads
-``block_qp`` from the look-ahead's own QP, and both end with a failed
-induction step.
+any assertion. After the proof ``prove.py`` runs the harness's cover to a
+depth of 8 clocks and fails unless it is reached. The cover is the mutant's
+stray look-ahead into a column other than 0 followed by a step 3 after the
+next frame start, which is reached in five clocks, so the assumptions leave
+the case of the mutant open. The harness does not prove M043, nor a mutant
+that loads ``block_qp`` from the look-ahead's own QP, and both end with a
+failed induction step.
 
 6 Formal Proofs
 ===============

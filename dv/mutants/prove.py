@@ -80,10 +80,20 @@ def miter_script(gold, file, top, gate_path, harness):
     return f"read_slang {' '.join(files)} --top {top}_miter\nprep -top {top}_miter\n"
 
 
-def sby_config(gold, file, top, gate_path, harness):
-    return "[options]\nmode prove\ndepth 1\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n" + (
+def sby_config(gold, file, top, gate_path, harness, mode, depth):
+    return f"[options]\nmode {mode}\ndepth {depth}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n" + (
         miter_script(gold, file, top, gate_path, harness)
     )
+
+
+def run_sby(config, folder):
+    result = subprocess.run(
+        ["sby", "-f", str(config), "-d", str(folder)],
+        capture_output=True,
+        text=True,
+        env={**os.environ, "TMPDIR": "/tmp"},
+    )
+    return result, result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout
 
 
 def miter_reads(gold, file, top, gate_path, harness, work, name):
@@ -99,7 +109,7 @@ def miter_reads(gold, file, top, gate_path, harness, work, name):
 
 # The harness is read first with the original in both places, then with the
 # mutant, so that a mutant that does not read is told from a harness that
-# does not.
+# does not. The proof is k-induction of depth 1.
 def prove_two_copies(gold, gate, file, top, work, harness):
     (work / "original").mkdir()
     original = renamed_gate(gold, file, top, work / "original")
@@ -112,22 +122,28 @@ def prove_two_copies(gold, gate, file, top, work, harness):
         print(f"FAIL prove.py: the two-copy harness of {top} does not read")
         return 1
     config = work / "proof.sby"
-    config.write_text(sby_config(gold, file, top, gate_path, harness))
-    result = subprocess.run(
-        ["sby", "-f", str(config), "-d", str(work / "sby")],
-        capture_output=True,
-        text=True,
-        env={**os.environ, "TMPDIR": "/tmp"},
-    )
+    config.write_text(sby_config(gold, file, top, gate_path, harness, "prove", 1))
+    result, proved = run_sby(config, work / "sby")
     (work / "proof.log").write_text(result.stdout + result.stderr)
     summary = [line.strip() for line in result.stdout.splitlines() if "DONE" in line]
     print("\n".join(summary[-1:]))
-    if result.returncode == 0 and "DONE (PASS, rc=0)" in result.stdout:
-        print(f"PASS prove.py: {top} proved equivalent to its mutant by its two-copy harness")
-        return 0
-    print(f"FAIL prove.py: {top} not proved equivalent (exit {result.returncode})")
-    print(result.stdout[-2000:], end="")
-    return 1
+    if not proved:
+        print(f"FAIL prove.py: {top} not proved equivalent (exit {result.returncode})")
+        print(result.stdout[-2000:], end="")
+        return 1
+
+    # The harness's cover statements must be reached, so that its assumptions
+    # are shown to leave the mutant's case open.
+    cover = work / "cover.sby"
+    cover.write_text(sby_config(gold, file, top, gate_path, harness, "cover", 8))
+    result, reached = run_sby(cover, work / "cover")
+    (work / "cover.log").write_text(result.stdout + result.stderr)
+    if not reached:
+        print(f"FAIL prove.py: the cover of the {top} harness was not reached, so the proof is empty")
+        print(result.stdout[-2000:], end="")
+        return 1
+    print(f"PASS prove.py: {top} proved equivalent to its mutant by its two-copy harness")
+    return 0
 
 
 def main():
