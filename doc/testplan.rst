@@ -765,9 +765,8 @@ outside the look-ahead is equal, the look-ahead registers are equal once a
 frame start has followed the last reset, and the count of a slice column is
 equal once the column has been started since that frame start. SymbiYosys
 proves it by k-induction of depth 1 with bitwuzla, and the proof and the
-cover take about a minute. The
-k store is replaced by a stand-in whose reads return one free word shared by
-both copies. The harness asserts that both copies write the store alike and
+cover below take about a minute. The k store is replaced by a
+stand-in whose reads return one free word shared by both copies. The harness asserts that both copies write the store alike and
 that they read one address whenever both read in one clock, so the stand-in
 behaves as one memory with any content.
 
