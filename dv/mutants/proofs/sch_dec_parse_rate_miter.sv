@@ -176,14 +176,6 @@ module sch_dec_parse_rate_miter
   // Assumptions
   // ===========================================================================
 
-  // Both k stores read the one free word of ram_word. The copies write alike
-  // and read at once only at one address, so this is the word of one memory.
-  always_comb begin
-    if (u_gold.u_kctx.en && !u_gold.u_kctx.we && u_gate.u_kctx.en && !u_gate.u_kctx.we) begin
-      assert (u_gold.u_kctx.addr == u_gate.u_kctx.addr);
-    end
-  end
-
   // look-ahead ready at every step 3, in reset clocks too
   always_comb begin
     if (fire && step == 2'd3) begin
@@ -207,6 +199,14 @@ module sch_dec_parse_rate_miter
   // ===========================================================================
   // Outputs and invariants
   // ===========================================================================
+
+  // Both k stores read the one free word of ram_word. The copies write alike
+  // and read at once only at one address, so this is the word of one memory.
+  always_comb begin
+    if (u_gold.u_kctx.en && !u_gold.u_kctx.we && u_gate.u_kctx.en && !u_gate.u_kctx.we) begin
+      assert (u_gold.u_kctx.addr == u_gate.u_kctx.addr);
+    end
+  end
 
   always_comb begin
     if (first) begin
