@@ -21,10 +21,11 @@ TEST_decide_all_verilator    = $(call verilator_cmd,$(DECIDE_TB_LIST),sch_decide
 DECIDE_LATE_TB_LIST := dv/unit/decide/sch_decide_late_tb.f
 
 UNIT_TESTS += decide_late decide_late_alternate decide_late_budget decide_late_two_modes \
-  decide_late_random
+  decide_late_random decide_late_verilator
 
 TEST_decide_late           = $(call sim_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,61,SCENARIO=0 FRAMES=8)
 TEST_decide_late_alternate = $(call sim_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,62,SCENARIO=2 FRAMES=8)
 TEST_decide_late_budget    = $(call sim_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,63,SCENARIO=4 FRAMES=8)
 TEST_decide_late_two_modes = $(call sim_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,65,SCENARIO=0 FRAMES=8 CAND_PRESENT=5\'b11010)
 TEST_decide_late_random    = $(call sim_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,64,SCENARIO=0 FRAMES=6,sch_decide)
+TEST_decide_late_verilator = $(call verilator_cmd,$(DECIDE_LATE_TB_LIST),sch_decide_late_tb,66,SCENARIO=0 FRAMES=3,decide_late)
