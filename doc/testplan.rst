@@ -757,47 +757,45 @@ is therefore never seen at the ports of the unit, and no test can kill it.
 
 ``prove.py`` proves M044 equivalent with a two-copy harness, because eqy
 matches the two copies point by point and the changed reset value fails at
-its own point. The harness runs the original and the mutant from one
-power-up state with shared inputs and a reset of any length at any clock,
-and asserts in every clock that ``step_k`` and ``block_qp`` are equal. It
-also asserts the invariants that make the proof inductive: every register
-outside the look-ahead is equal, the look-ahead registers are equal once a
-frame start has followed the last reset, and the count of a slice column is
-equal once the column has been started since that frame start. SymbiYosys
-proves it by k-induction of depth 1 with bitwuzla, and the proof and the
-cover below take about a minute. The k store is replaced by a
-stand-in whose reads return one free word shared by both copies. The harness asserts that both copies write the store alike and
-that they read one address whenever both read in one clock, so the stand-in
-behaves as one memory with any content.
+its own point. The harness runs the original and the mutant from one power-up
+state with shared inputs and a reset of any length at any clock, and asserts
+in every clock that ``step_k`` and ``block_qp`` are equal. It also asserts
+the invariants that make the proof inductive: every register outside the
+look-ahead is equal, the look-ahead registers are equal once a frame start
+has followed the last reset, and the count of a slice column is equal once
+the column has been started since that frame start. SymbiYosys proves it by
+k-induction of depth 1 with bitwuzla, and the proof and the cover below take
+about a minute. The k store is replaced by a stand-in whose reads return one
+free word shared by both copies. The harness asserts that both copies write
+the store alike and that they read one address whenever both read in one
+clock, so the stand-in behaves as one memory with any content.
 
 The proof rests on the assumptions in the following table, each a property
-of the parser around the unit.
+of the parser around the unit. The ``rate_env_*`` tests run the parser unit
+testbench with a checker of all three bound to the unit, from the first
+reset on and in reset clocks as well (a tall, a deep and a 30-column frame,
+resets in mid-frame, and a random start).
 
 =============================================  ==============================
 Assumption                                     Source
 =============================================  ==============================
 Every step 3 finds the look-ahead ready,       ``a_ahead_in_time`` of the
-also in a clock of reset                       parser checker, which the
-                                               parser tests check out of
-                                               reset
+also in a clock of reset                       parser checker out of reset
 The k store is never read and written in one   ``a_port_shared`` of the
-clock                                          parser checker
+clock                                          parser checker out of reset
 After a frame start, a block that is not the   slice format (QP delay per
 first of its slice column reads the count of   slice) and the raster order of
 a column whose first block has been looked     the block sequencer (design
 ahead since that frame start                   description, section 6)
 =============================================  ==============================
 
-The first assumption is checked by the checker only out of reset. In a clock
-of reset the parser's registers still hold their values from before it, so a
-step 3 in that clock follows the same sequencing. The third is not checked by
-any assertion. After the proof ``prove.py`` runs the harness's cover to a
-depth of 8 clocks and fails unless it is reached. The cover is the mutant's
-stray look-ahead into a column other than 0 followed by a step 3 after the
-next frame start, which is reached in five clocks, so the assumptions leave
-the case of the mutant open. The harness does not prove M043, nor a mutant
-that loads ``block_qp`` from the look-ahead's own QP, and both end with a
-failed induction step.
+After the proof ``prove.py`` runs the harness's cover to a depth of 8 clocks
+and fails unless it is reached. The cover is the mutant's stray look-ahead
+into a column other than 0 followed by a step 3 after the next frame start,
+which is reached in five clocks, so the assumptions leave the case of the
+mutant open. The harness does not prove M043, nor a mutant that loads
+``block_qp`` from the look-ahead's own QP, and both end with a failed
+induction step.
 
 6 Formal Proofs
 ===============
