@@ -288,16 +288,18 @@ following table.
 6 Review of the Candidate Hand-off
 ==================================
 
-The decision now keeps only the scores of the candidates, and each
-evaluator holds the code and reconstruction of its taken candidates until a
-retire pulse at offset 4 (design description, sections 2 and 11.5). A
-reviewer worked the hand-off clock by clock from the requirements and the
-documents alone, without the RTL: a transform candidate two blocks ahead of
-a late midpoint candidate, a late block-prediction candidate, a full code
-queue, block N + 1 launched at offset 3 of block N while the payload of N + 1
-waits in the output register, a segment and a slice start, a reset of one
-clock in mid-block, and the full-rate pace with the transform's output
-register loading after the retire. The capacity of the holds, the payload at
+The decision now keeps only the scores of the candidates, and each evaluator
+holds the code and reconstruction of its taken candidates until a retire
+pulse at offset 4 (design description, sections 2 and 11.5). A reviewer
+worked the hand-off clock by clock from the requirements and the documents
+alone, without the RTL: the transform candidate of block N + 1 taken before
+a late midpoint candidate of block N, a late block-prediction candidate, a
+full code queue, block N + 1 launched at offset 3 of block N while the
+payload of N + 1 waits in the output register, a segment and a slice start,
+a reset of one clock in mid-block, and the full-rate pace with the
+transform's output register loading after the retire. The text reviewed has
+holds of one entry in the transform and block-prediction evaluators and of
+four in the midpoint evaluator. The capacity of the holds, the payload at
 offsets 3 and 4 and the pace of four clocks per block held in every case
 worked. The findings are listed in the following table.
 
