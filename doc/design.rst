@@ -1123,8 +1123,9 @@ parser parses block-prediction blocks alike in every build. Both parameters can 
 
 The DPCM evaluator and the decision run every block through one fixed
 schedule. The decision launches a block when the cost and distortion of
-every non-DPCM candidate of the block are in its banks or arrive in the
-launch clock (section 11.5), the evaluator holds the block's neighbourhood,
+every non-DPCM candidate of the block are in its banks, where those of the
+transform and block-prediction candidates may also arrive in the launch
+clock (section 11.5), the evaluator holds the block's neighbourhood,
 the code queue has room for the block and every block still in flight, and
 the last launch is at least four clocks old. Offsets count from the clock
 after the launch. A launched block never stalls, so every value of a block is

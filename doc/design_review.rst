@@ -483,9 +483,11 @@ worked. The findings are listed in the following table.
        for the transform and block-prediction candidates only, which
        contradicts section 11.1.
      - serious
-     - open
-     - the late-evaluator test of the decision on the new interface
-       (``sch_decide_late_retire_tb``), whose midpoint evaluator is at times
+     - The text of section 11.1 was wrong and the RTL right. Section 11.1
+       now counts a score in the launch clock for the transform and
+       block-prediction candidates only, as the decision does. The
+       midpoint and two-color scores must be in their banks.
+     - ``decide_late`` and its variants, whose midpoint evaluator is at times
        the last to answer and which counts the launches in the clock of a
        score's arrival for each candidate
    * - H2
@@ -500,6 +502,7 @@ worked. The findings are listed in the following table.
        of section 11.1, that a register holds until the next block's offset
        k, covers the case, but the loop interface does not say so.
      - minor
-     - open
+     - The loop interface now states that the result holds until offset 6
+       of the next block.
      - ``decide_late`` (its DPCM evaluator holds the result until the next
        block's offset 6)

@@ -14,8 +14,9 @@ interface sch_loop_if
   // last_dpcm is the latest decision, which at offsets 4 and 5 of a block is
   // that of the block before. w_left holds column 7 of the block's best
   // non-DPCM candidate from offset 4 to 7, index 1 for the case that the
-  // block before chose DPCM. The result holds from offset 6 to 9, and done
-  // pulses at offset 6.
+  // block before chose DPCM. The result holds from offset 6 until offset 6
+  // of the next block, because the next block reads its cost at its offset
+  // 2, and done pulses at offset 6.
   logic                       held;
   sch_tag_t                   tag;
   logic                       launch;

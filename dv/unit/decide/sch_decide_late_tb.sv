@@ -333,9 +333,26 @@ module sch_decide_late_tb
     int unsigned launched_at;
   } answer_t;
 
-  logic        [Others-1:0] cand_valid;
-  logic        [Others-1:0] cand_ready;
-  payload_t                 cand_payload[    Others];
+  logic     [Others-1:0] cand_valid;
+  logic     [Others-1:0] cand_ready;
+  payload_t              cand_payload[Others];
+
+  // Payloads of the taken and not yet retired candidates of each port,
+  // oldest first. The oldest is shown from the second clock after the later
+  // of its transfer and the retire of the one before, noise otherwise.
+  typedef struct {
+    int          block;
+    int unsigned taken_at;
+    int unsigned shown_from;
+  } held_t;
+
+  held_t                    held        [    Others] [ $];
+  int unsigned              last_retire [    Others];
+  bit                       retired_once[    Others];
+  logic        [Others-1:0] cand_retire;
+  sch_code_t                held_code   [    Others];
+  sch_blk_t                 held_recon  [    Others];
+  int unsigned              retires;
 
   bit                       active;
   int                       issued;
@@ -356,9 +373,10 @@ module sch_decide_late_tb
     assign cand[port].offered    = cand_payload[port].offered;
     assign cand[port].distortion = cand_payload[port].distortion;
     assign cand[port].cost       = cand_payload[port].cost;
-    assign cand[port].code       = cand_payload[port].code;
-    assign cand[port].recon      = cand_payload[port].recon;
+    assign cand[port].code       = held_code[port];
+    assign cand[port].recon      = held_recon[port];
     assign cand_ready[port]      = cand[port].ready;
+    assign cand_retire[port]     = cand[port].retire;
   end
 
   function automatic payload_t payload_of(int block, int mode);
@@ -381,8 +399,14 @@ module sch_decide_late_tb
     result_held = 1'b0;
     for (int port = 0; port < Others; port++) begin
       sent[port] = 0;
+      held[port].delete();
+      retired_once[port] = 1'b0;
     end
   endtask
+
+  function automatic int unsigned later(int unsigned first, int unsigned second);
+    return first > second ? first : second;
+  endfunction
 
   // Counters of the cases the test must reach
   int unsigned out_of_step;
@@ -403,6 +427,8 @@ module sch_decide_late_tb
       loop.done  <= 1'b0;
       for (int port = 0; port < Others; port++) begin
         cand_payload[port] <= payload_t'(noise());
+        held_code[port]    <= sch_code_t'(noise());
+        held_recon[port]   <= sch_blk_t'(noise());
       end
     end else begin
       answer_t answer;
@@ -446,9 +472,48 @@ module sch_decide_late_tb
         issued++;
       end
 
+      // retire of the oldest held payload, at offset 4 of its block
+      for (int port = 0; port < Others; port++) begin
+        if (cand_retire[port] === 1'b1) begin
+          if (!CAND_PRESENT[OtherMode[port]]) begin
+            fail($sformatf("absent candidate %0d retired", port));
+          end else if (held[port].size() == 0) begin
+            fail($sformatf("candidate %0d retired with nothing held", port));
+          end else begin
+            bit at_offset;
+            at_offset = 1'b0;
+            foreach (answers[index]) begin
+              at_offset |= answers[index].block == held[port][0].block &&
+                  cycle - answers[index].launched_at == 5;
+            end
+            if (!at_offset) begin
+              fail($sformatf(
+                   "candidate %0d of block %0d retired outside offset 4 of its launch",
+                   port,
+                   held[port][0].block
+                   ));
+            end
+            void'(held[port].pop_front());
+            retires++;
+            if (held[port].size() != 0) begin
+              held[port][0].shown_from = later(held[port][0].taken_at, cycle) + 2;
+            end
+          end
+          last_retire[port]  = cycle;
+          retired_once[port] = 1'b1;
+        end
+      end
+
       // candidate ports, each in block order at its own pace
       for (int port = 0; port < Others; port++) begin
         if (cand_valid[port] && cand_ready[port]) begin
+          held_t entry;
+          entry.block    = sent[port];
+          entry.taken_at = cycle;
+          entry.shown_from = later(cycle, retired_once[port] ? last_retire[port] : 0) + 2;
+          if (CAND_PRESENT[OtherMode[port]]) begin
+            held[port].push_back(entry);
+          end
           accepted_at[port][sent[port]] = cycle;
           if (sent[port] > 0) begin
             for (int other = 0; other < Others; other++) begin
@@ -474,6 +539,17 @@ module sch_decide_late_tb
             cand_valid[port]   <= 1'b0;
             cand_payload[port] <= payload_t'(noise());
           end
+        end
+      end
+
+      // payload of the oldest held candidate in the clock that starts here
+      for (int port = 0; port < Others; port++) begin
+        if (held[port].size() != 0 && held[port][0].shown_from <= cycle + 1) begin
+          held_code[port]  <= blocks[held[port][0].block].code[OtherMode[port]];
+          held_recon[port] <= blocks[held[port][0].block].recon[OtherMode[port]];
+        end else begin
+          held_code[port]  <= sch_code_t'(noise());
+          held_recon[port] <= sch_blk_t'(noise());
         end
       end
 
@@ -768,8 +844,8 @@ module sch_decide_late_tb
       repeat (pick(0, 6)) @(posedge clk);
       reset_block(pick(1, 3));
       resets++;
-      $display("sch_decide_late_tb: frame %0d reset at cycle %0d after %0d of %0d blocks", frame,
-               cycle, fb_seen, block_count);
+      $display("sch_decide_late_tb: frame %0d reset at cycle %0d after %0d of %0d blocks",
+               frame, cycle, fb_seen, block_count);
       return;
     end
 
@@ -785,6 +861,12 @@ module sch_decide_late_tb
            block_count
            ));
     end
+    for (int port = 0; port < Others; port++) begin
+      if (held[port].size() != 0) begin
+        fail($sformatf(
+             "frame %0d: candidate %0d still holds %0d payloads", frame, port, held[port].size()));
+      end
+    end
     if (issued != block_count || launched != block_count) begin
       fail($sformatf(
            "frame %0d: %0d blocks issued and %0d launched of %0d",
@@ -795,8 +877,8 @@ module sch_decide_late_tb
            ));
     end
     blocks_checked += block_count;
-    $display("sch_decide_late_tb: frame %0d, %0d blocks in %0d slices per row checked", frame,
-             block_count, cfg.fmt.spr);
+    $display("sch_decide_late_tb: frame %0d, %0d blocks in %0d slices per row checked",
+             frame, block_count, cfg.fmt.spr);
   endtask
 
   // ===========================================================================
@@ -811,8 +893,8 @@ module sch_decide_late_tb
     end
     void'($urandom(seed));
     loop_seed(int'(seed));
-    $display("START sch_decide_late_tb: scenario %0d, %0d frames, seed %0d", SCENARIO, FRAMES,
-             seed);
+    $display("START sch_decide_late_tb: scenario %0d, %0d frames, seed %0d", SCENARIO,
+             FRAMES, seed);
 
     rst_n               = 1'b0;
     active              = 1'b0;
@@ -859,8 +941,9 @@ module sch_decide_late_tb
     end
 
     if (errors == 0) begin
-      $display("PASS sch_decide_late_tb: %0d blocks in whole frames, %0d resets", blocks_checked,
-               resets);
+      $display(
+          "PASS sch_decide_late_tb: %0d blocks in whole frames, %0d resets, %0d retires",
+          blocks_checked, resets, retires);
     end else begin
       $display("FAIL sch_decide_late_tb: %0d errors", errors);
     end
