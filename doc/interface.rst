@@ -10,7 +10,8 @@ Schorl-FBC compresses a raster RGB stream into fixed-size slices in frame
 memory and decodes them back to a raster stream. Both directions run on one
 clock and move four pixels per clock. The slice format is defined in the
 slice format specification. This datasheet gives what is seen at the ports
-and in the registers.
+and in the registers of release 1.0, which reads 0x0100 in the version field
+of ``BUILD``.
 
 1 Ports
 =======
@@ -331,7 +332,7 @@ Offset   Name            Access  Reset        Fields
 0x000    ID              RO      0x53434642   block identifier
 0x004    BUILD           RO      build        [0] HAS_10BIT, [1] HAS_BP,
                                               [15:8] slices per row limit (30),
-                                              [31:16] version (0x0100)
+                                              [31:16] version, major and minor (0x0100)
 0x008    CTRL            RW      0x0          [0] ENC_EN, [1] DEC_EN, [2] PARTIAL,
                                               [3] COMMIT (W1P)
 0x00C    STATUS          RO      0x4          [0] ENC_BUSY, [1] DEC_BUSY, [2] CFG_OK,

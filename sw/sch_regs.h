@@ -44,6 +44,7 @@
 #define SCH_BUILD_VERSION_MASK    0xFFFF0000u
 
 #define SCH_BUILD_SPR_LIMIT       30u
+/* Release 1.0: major version in the upper byte, minor in the lower */
 #define SCH_BUILD_VERSION         0x0100u
 
 /* BUILD as read from a build with the given features (each 0 or 1) */
