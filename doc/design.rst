@@ -156,16 +156,21 @@ above that its window and k reach. The nearest of these lies at least ``C - 2``
 blocks back in coding order, where ``C`` is the frame width in blocks, so
 only a frame under 80 pixels wide waits for them, whatever its slices.
 
-The midpoint, transform and block-prediction evaluators each take a block
-into a skid register (``sch_skid``) whenever it is empty, so none of them
-holds the store's fork while its own candidate waits for the decision. A
-block moves from the skid into the input register four clocks after the
-block before, and the latencies below count from that move. The midpoint
-evaluator keeps a block four clocks in its input register and sums the
-distortion of one group of four pixels a clock. The transform evaluator
-works on one component a clock and gives its candidate 12 clocks after the
-move, and the block-prediction evaluator searches eight offsets a clock and
-gives its candidate 11 clocks after the move. The DPCM evaluator and the
+The midpoint and transform evaluators each take a block into a skid
+register (``sch_skid``) whenever it is empty, so neither holds the store's
+fork while its own candidate waits for the decision. A block moves from the
+skid into the input register four clocks after the block before, and their
+latencies count from that move. The midpoint evaluator keeps a block four
+clocks in its input register and sums the distortion of one group of four
+pixels a clock. The transform evaluator works on one component a clock and
+gives its candidate 12 clocks after the move. The block-prediction evaluator
+takes a block into one of two slots, where the block stays until its
+quantizer stage has read it (section 12.2). It searches eight offsets a clock
+and gives its candidate 11 clocks after the search starts. After an idle
+spell it takes the third block 8 clocks after the first, and every later
+block within 4 clocks of the one before. Every evaluator keeps the code and
+reconstruction of a candidate whose score the decision has taken in a hold
+until the decision retires it (section 11.5). The DPCM evaluator and the
 decision launch a block every four clocks and take it through a fixed
 schedule of ten clocks (section 11). The coder turns a
 block into four steps, one step per clock, through a field stage and a
@@ -182,7 +187,8 @@ of four pixels per clock from its ring.
 Backpressure in the encoder starts at the memory agent, which holds a command
 for the ordering interlock, for its limit of eight outstanding bursts, or for
 the AXI ready signals. It then fills the mux output queues (two commands and
-eight beats), the balance and segment FIFOs (sixteen and eight entries), the step
+eight beats), the word queues of the substreams (24 words for each component
+and 8 for the header) and the segment FIFO (eight entries), the step
 register, the coder, the decision and the evaluator, and reaches the block
 queue of the ingest (three entries). The block reader stops, the ring fills
 and ``s_axis_tready`` falls.
@@ -249,6 +255,7 @@ Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
+Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
 Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
@@ -1116,8 +1123,9 @@ parser parses block-prediction blocks alike in every build. Both parameters can 
 
 The DPCM evaluator and the decision run every block through one fixed
 schedule. The decision launches a block when the cost and distortion of
-every non-DPCM candidate of the block are in its banks or arrive in the
-launch clock (section 11.5), the evaluator holds the block's neighbourhood,
+every non-DPCM candidate of the block are in its banks, where those of the
+transform and block-prediction candidates may also arrive in the launch
+clock (section 11.5), the evaluator holds the block's neighbourhood,
 the code queue has room for the block and every block still in flight, and
 the last launch is at least four clocks old. Offsets count from the clock
 after the launch. A launched block never stalls, so every value of a block is
@@ -1608,3 +1616,83 @@ margins apart. The flat run of ``make synth`` with this evaluator has
 1,052,282 cells and 120,038 registers, 11,102 of them in the evaluator, and
 meets 12.5 ns by 0.01 ns. Its latest path lies inside the DPCM evaluator,
 and no block-prediction path is among the paths it reports.
+
+12.3 Gate-Level Runs of the Whole Design
+----------------------------------------
+
+``make pnr-gls-top``, which ``make pnr-gls`` runs after the unit tests,
+runs the top-level testbench on the netlist that ``make synth`` writes for
+the default build. The whole design is not laid out (section 12.1), so the
+netlist is that of synthesis. It runs with the standard-cell models of the
+PDK and the functional models of its SRAM macros, with zero delay. No SDF
+is read, and the specify blocks and timing checks of the models are off.
+Neither model sets an initial value, so every register and every word of
+every macro starts at x.
+
+The testbench is compiled with ``SCH_TB_NETLIST`` defined. A module
+``sch_top`` in ``syn/pnr/gls/`` with the parameters and ports of the RTL
+holds the netlist, whose top is renamed in the build folder, and passes its
+outputs on 1 ns after the clock edge, as in section 12.1. The protocol
+checker of the testbench binds to that module as it does to the RTL. The
+checkers of ``rtl/chk/`` are left out, because the modules they bind to no
+longer exist in the netlist. Nothing in the design reads the reconstruction
+interfaces that the testbench monitors, so synthesis removes them, and the
+block checks (mode, QP, reconstruction and error bound of every block) are
+off in these runs. Every slice in memory is still compared with the model
+byte for byte and every output pixel with the model's decoding. The kit's
+SRAM model takes an unknown enable as low, so it would neither write nor
+read, and the unknown would go unseen. A checker bound into the SRAM models
+therefore fails the run when an enable of a macro is unknown out of reset
+or its address is unknown while it is enabled.
+
+Both tests run the scenario ``gls_frame``, which the RTL runs as
+``tb_gls_frame`` with the block checks on. It programs a frame of 128 by 12
+pixels, 10-bit at 10 bpp, in four slices of 64 by 6 with ``QP_INIT`` 0,
+encodes the top left of the ``gradients10`` test image, checks the four
+slices, and decodes them. The test also checks that the model's coding of
+the frame uses all five modes, so slices that equal the model's show that
+the netlist coded every mode too. The reset test holds ``rst_n`` low for one
+clock, as the interface datasheet (section 3.7) asks, where the other test
+keeps the testbench's four clocks. On the first clock after reset, both
+check that the ten control outputs are known: ``s_axis_tready``,
+``m_axis_tvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
+A run with any of them unknown fails and ends there.
+
+The results on the flat netlist of the current RTL (``make synth``,
+1,058,752 cells, 126,566 registers and 28 SRAM macros) are listed in the
+following table (``make pnr-gls-top-<test>``).
+
+======  =====  ==============================  ======  ======
+Test    Reset  Control outputs after reset     Clocks  Result
+======  =====  ==============================  ======  ======
+frame   4      known, ``pready`` alone high    1,220   passed
+reset   1      known, ``pready`` alone high    1,217   passed
+======  =====  ==============================  ======  ======
+
+Each run checked 4 slices, 1,536 output pixels in one frame, 184 AXI
+transfers and 55 register values. The RTL run checks the same slices,
+pixels and transfers, and 96 blocks each way besides. Before the first
+clock, six of the ten control outputs were x. Both runs together took about
+one minute and at most 1.6 GB. Both tests also passed on the netlist of a
+run that keeps the fourteen units of section 12 apart (``SYNTH_KEEP``).
+
+The checks were probed with the deliberate test bugs of the following
+table, each applied to a copy of the netlist and never to the design or the
+build. Each probe was run on both netlists with the same result.
+
+============================================  ======  ==========================================
+Change in a copy of the netlist               Test    Result
+============================================  ======  ==========================================
+One XOR cell in the entropy coder made XNOR   frame   failed, all 4 slices differ from the model
+Register of ``m_axi_awvalid`` fed from its    reset   failed, ``m_axi_awvalid`` x on the first
+own output, so it keeps its x                         clock after reset
+``A_MEN`` of one 512x64 macro of the          frame   failed, the SRAM checker from the first
+reconstruction tied to x                              clock after reset, and no decoded frame
+                                                      equal to the model's
+============================================  ======  ==========================================
+
+These runs leave much to the unit tests and the RTL tests. They check no
+timing, since no layout of the whole design exists, they run the default
+build alone, and they judge one small frame by its slices and pixels,
+without the block checks.
