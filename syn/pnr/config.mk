@@ -43,7 +43,7 @@ export ADDITIONAL_GDS       = $(foreach macro,$(PNR_MACROS),$(SRAM_DIR)/gds/$(ma
 # Metal2 spacing faults at them, so the widest units keep every other track
 # free, and the decision unit and the neighbour store get a larger core to hold
 # their pins.
-PNR_UTILIZATION_sch_decide  = 25
+PNR_UTILIZATION_sch_decide  = 13
 PNR_UTILIZATION_sch_enc_nbr = 14
 PNR_PIN_TRACKS_sch_decide   = 2
 PNR_PIN_TRACKS_sch_enc_nbr  = 2
