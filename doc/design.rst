@@ -1422,86 +1422,106 @@ bits of every level beside its 14-bit value (section 8.4).
 ------------------------
 
 The design is far past 40,000 cells, so ``make pnr`` lays it out unit by
-unit. Each unit is synthesized as its own top through a wrapper in
-``syn/pnr/`` that brings its interface ports out flat, then placed and routed
-with the stock OpenROAD flow from one configuration and ``syn/sch_top.sdc``.
-Every port therefore has a maximum delay of 30% of the period and a minimum
-delay of 0. The cells fill 40% of the core, and the pins may take every track
-of the edges. The SRAM macros of a unit are those that its netlist holds. The
-flow's macro placer places them with a halo of 40 µm, and they get a grid of
-their own on Metal5 that joins their supply pins to the TopMetal1 stripes.
-The routed netlist of each unit is then proved equal to the unit's RTL.
+unit. Each of the fourteen units is synthesized as its own top through a
+wrapper in ``syn/pnr/`` that brings its interface ports out flat, then placed
+and routed with the stock OpenROAD flow from one configuration and
+``syn/sch_top.sdc``. The cells fill 40% of the core, and the pins may take
+every track of the edges. The SRAM macros of a unit are those that its netlist
+holds. The flow's macro placer places them with a halo of 40 µm, and they get
+a grid of their own on Metal5 that joins their supply pins to the TopMetal1
+stripes.
 
-Two units depart from these settings, as the following table shows.
-``sch_decide`` has 10,943 ports. With its pins on every track, the router was
+Every port has a maximum delay of 30% of the period. The minimum output delay
+is 0, and the minimum input delay is the clock insertion delay
+``clock_insertion`` of the constraints, 0.18 ns. An input of a unit is driven
+by a flip-flop of another unit on the same clock tree, so it cannot change
+before the clock reaches that flip-flop. The check of each layout reports the
+earliest clock at its flip-flops at the fast corner (column Clock of the
+results below), and the value lies below the smallest of these, 0.21 ns in
+``sch_fm_agent`` (0.19 ns in an earlier run of the same unit). The SRAM
+macros are left out of that figure, because their read data leaves them more
+than 2 ns after their clock. The clock reaches the flip-flops of the larger
+units later (0.69 ns in ``sch_mux``), so for them the value is conservative,
+but one value holds for every unit whether or not the clock tree of the chip
+balances them. A unit whose earliest flip-flop clock lies below the minimum
+input delay fails its check. With a minimum input delay of 0, as before, hold
+repair dominated the large units and added 43,281 hold cells in
+``sch_decide``.
+
+The repair keeps a hold margin of 0.2 ns, as the PDK needs, and a setup
+margin of 0.05 ns. The units that depart from these settings are listed in
+the following table.
+
+================  =========  =================  ============
+Unit              Core fill  Pin spacing        Setup margin
+================  =========  =================  ============
+sch_decide        13%        every other track  0.20 ns
+sch_enc_nbr       14%        every other track  0.05 ns
+sch_ev_dpcm       40%        every other track  0.05 ns
+Every other unit  40%        every track        0.05 ns
+================  =========  =================  ============
+
+``sch_decide`` has 10,947 ports. With its pins on every track, the router was
 left with about 1,070 Metal2 spacing faults at the pins of the left edge,
-where the pins sat on neighbouring tracks, and that run was stopped.
+where the pins sat on neighbouring tracks, and that run was stopped. Its
+storage has since become smaller, and at the fill of 25% used before, its pins
+on every other track needed a die perimeter of 10,509 µm where the die had
+7,748 µm. ``sch_enc_nbr`` has 12,665 ports and met the same faults. A run with
+its pins on every track and a fill of 40% still had about 1,900 faults after
+five iterations of detailed routing, nearly all on Metal2 at the pins of the
+left and bottom edges, and it was stopped. On every other track its pins need
+edges of about 2,900 µm.
 
-================  =========  =================
-Unit              Core fill  Pin spacing
-================  =========  =================
-sch_decide        25%        every other track
-sch_ev_dpcm       40%        every other track
-Every other unit  40%        every track
-================  =========  =================
+A run of ``sch_decide`` on its RTL before the storage cut, with the present
+constraints, missed setup at the slow corner by 0.014 ns, from the port
+``loop_distortion`` to the register ``loop.last_dpcm``. Its repair had put
+three hold cells (1.73 ns) on the shared end of that path for the short paths
+into the same register, so the repair of that unit keeps a setup margin of
+0.2 ns. That run added 30,747 hold cells, against 43,281 with a minimum input
+delay of 0 and a hold margin of 0.05 ns.
 
 The results of ``make pnr`` are listed in the following table, one row for
-each unit (``make pnr-<unit>``). The rows of ``sch_fm_agent``, ``sch_ev_mp``
-and ``sch_ent_enc`` come from the runs before, which did not record the
-utilisation. The first two were not laid out again because their RTL is being
-changed. Cells are the placed standard cells, with the clock tree and the
-buffers and hold cells of the layout, but without fill and decap cells. The
-area is that of the cells and macros, the utilisation is that area over the
-core, and slack is given in ns against the 12.5 ns clock.
+each unit (``make pnr-<unit>``). Cells are the placed standard cells, with the
+clock tree and the buffers and hold cells of the layout, but without fill and
+decap cells. The area is that of the cells and macros, the utilisation is
+that area over the core, and slack is given in ns against the 12.5 ns clock.
+Clock is the earliest clock at a flip-flop at the fast corner, in ns.
 
-============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
-Unit          Cells    Area   Die    Util.  Setup   Hold    Setup  Hold    DRC  Equivalence  Result
-                       (mm²)  (mm²)  (%)    slow    slow    fast   fast
-============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
-sch_fm_agent  11,998   0.176  0.428  n/a    2.034   0.295   5.910  0.093   0    proved       passed
-sch_ev_mp     21,772   0.280  0.640  n/a    2.143   0.258   4.673  0.085   0    proved       passed
-sch_ent_enc   15,618   0.213  0.506  n/a    2.839   0.213   4.237  0.069   0    proved       passed
-sch_regs      20,754   0.310  0.770  43.8   1.269   0.322   3.586  0.108   0    proved       passed
-sch_dec_out   12,066   1.240  3.072  42.1   0.160   0.219   3.027  0.107   0    proved       passed
-sch_ingest    24,932   0.982  2.447  42.1   1.374   0.067   3.659  0.023   0    proved       passed
-sch_enc_nbr   70,036   2.245  5.071  45.7   -0.015  -0.095  3.296  -0.003  0    proved       failed
-sch_decide    192,482  2.954  8.558  35.4   0.173   0.031   4.245  -0.105  0    proved       failed
-sch_ev_dpcm   118,319  1.494  3.532  44.0   0.378   0.309   5.247  0.135   0    no answer    failed
-============  =======  =====  =====  =====  ======  ======  =====  ======  ===  ===========  =======
+=============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
+Unit           Cells    Area   Die    Util.  Setup  Hold   Setup  Hold   Clock  DRC  Equivalence  Result
+                        (mm²)  (mm²)  (%)    slow   slow   fast   fast   fast
+=============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
+sch_regs       20,593   0.309  0.770  43.7   1.131  0.294  3.568  0.166  0.235  0    proved       passed
+sch_ingest     24,735   0.980  2.447  42.0   1.412  0.062  3.615  0.036  0.452  0    proved       passed
+sch_enc_nbr    63,936   1.548  9.557  16.6   0.116  0.315  3.397  0.137  0.963  0    proved       passed
+sch_ev_xform   92,445   1.291  3.072  43.8   1.906  0.356  4.101  0.150  0.451  0    proved       passed
+sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
+sch_fm_agent   11,716   0.172  0.429  45.0   2.610  0.275  6.163  0.171  0.212  0    proved       passed
+sch_dec_parse  167,485  2.854  6.976  42.1   0.337  0.147  3.588  0.103  0.598  0    proved       passed
+sch_dec_recon  175,288  2.626  6.443  42.0   0.654  0.065  4.110  0.102  0.437  0    proved       passed
+sch_dec_out    11,316   1.228  3.072  41.7   0.213  0.288  2.953  0.153  0.568  0    proved       passed
+=============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
 
 A unit passes when every net is routed, the router reports no DRC violation,
 no slack is negative at either corner, every timed port has a minimum and a
-maximum delay, the shapes of each supply net are all joined, the grid reaches
-the supply pins of every macro by vias, and the proof closes. ``sch_dec_out``
-holds four 1024x64 macros, and its slow-corner setup slack is the smallest of
-the units that passed. ``sch_ingest`` holds four 512x64 macros.
+maximum delay, the earliest flip-flop clock at the fast corner is no earlier
+than the minimum input delay, the shapes of each supply net are all joined,
+the grid reaches the supply pins of every macro by vias, and both steps of
+the proof close. ``sch_ingest`` and ``sch_dec_recon`` hold four 512x64
+macros each, ``sch_enc_nbr`` four 512x64 macros and one 256x48 macro,
+``sch_dec_parse`` five 512x64 macros and one 256x48 macro, ``sch_dec_out``
+four 1024x64 macros and ``sch_mux`` one 512x64 macro and one 256x48 macro.
 
-Two units fail on timing. ``sch_enc_nbr``, with eight 512x64 macros and one
-256x48 macro, misses hold by 0.095 ns at the slow corner from the port
-``fb_pix`` to the data inputs of a line macro, whose hold time is about 1 ns
-there, and by 0.003 ns on the same path at the fast corner. It misses setup
-by 0.015 ns at the slow corner on a path from the port ``blk_tag`` that runs
-through hold cells. ``sch_decide`` misses hold by 0.105 ns at the fast corner
-on a path from the port ``mid_tag`` into its midpoint queue. The repair of
-``sch_enc_nbr`` had counted its hold paths as met before detailed routing. A
-second run of ``sch_enc_nbr`` that kept a hold margin of 0.2 ns and a setup
-margin of 0.15 ns in the repair was stopped after 20 minutes of detailed
-routing with about 1,900 Metal2 faults, so neither margin is set. Hold fixing
-dominates the large units, because each input has a minimum delay of 0 while
-the clock reaches the registers after about 0.8 ns at the fast corner.
-``sch_decide`` was synthesized to 118,973 cells as its own top, and its
-layout added 43,281 hold cells.
-
-The proofs let every register that no reset sets power up as synthesis chose.
-For ``sch_fm_agent``, ``sch_regs``, ``sch_ingest`` and ``sch_decide``, whose
-RTL leaves some values as x (a FIFO or memory read past its last entry, a
-case with no matching arm), an x may also take any value. The proof of
-``sch_ev_dpcm`` gave no answer. Its first run ended with exit 2 when the disk
-ran full, and a second run (``make pnr-equiv-sch_ev_dpcm``), held to two
-threads, was stopped after 30 minutes of search. That unit therefore counts
-as failed, although its layout met every other check. ``sch_ev_xform``,
-``sch_ev_bp``, ``sch_mux``, ``sch_dec_parse`` and ``sch_dec_recon`` were not
-laid out.
+The routed netlist of each unit is proved equal to its RTL in two steps.
+The synthesized netlist is first proved equal to the RTL, guided by the
+inner stages of the same synthesis run, and the routed netlist is then
+proved equal to the synthesized netlist. Both proofs let every register that
+no reset sets power up as the netlist chose, and where the RTL leaves a value
+as x (a FIFO or memory read past its last entry, a case with no matching
+arm), the first step lets the x take any value. A single proof from the RTL
+to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30 minutes,
+while its synthesized netlist alone was proved in 11 minutes, and the second
+step is short because the layout keeps the registers and most of the logic.
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for

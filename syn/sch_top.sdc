@@ -10,8 +10,8 @@ set port_max [expr {0.3 * $clock_period}]
 
 # Each input comes from a flip-flop of the same clock tree. Its clock arrives
 # no earlier than the earliest flip-flop clock of any unit layout at the fast
-# corner, 0.19 ns in sch_fm_agent, which is rounded down to allow for the
-# spread between layout runs. Outputs keep a minimum delay of 0.
+# corner, 0.19 to 0.21 ns in sch_fm_agent, which is rounded down to allow for
+# the spread between layout runs. Outputs keep a minimum delay of 0.
 set clock_insertion 0.18
 set port_min_in     $clock_insertion
 set port_min_out    0.0
