@@ -12,12 +12,12 @@ FORMAL_PROOFS := \
   sch_fifo.depth2 sch_fifo.depth3 sch_fifo.depth4 sch_fifo.depth5 sch_fifo.depth8 sch_fifo.depth32 \
   sch_fm_agent.rows sch_fm_agent.outstanding sch_fm_agent.pages sch_fm_agent.write_data \
   sch_fm_agent.read_data sch_fm_agent.addresses sch_fm_agent.zero_credit sch_mux_zero.depth2 \
-  sch_mux_zero.depth4
+  sch_mux_zero.depth4 sch_mux_zero.depth64
 
 .PHONY: formal
 
 # The longest proofs, which start first under make -j
-FORMAL_LONG := sch_fm_agent.addresses sch_mux_zero.depth4
+FORMAL_LONG := sch_fm_agent.addresses
 
 # Every proof must end in PASS. A failed or undecided proof, or one whose
 # tool did not run, leaves another status or none, and fails the target.

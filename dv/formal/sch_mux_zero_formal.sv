@@ -51,24 +51,23 @@ module sch_mux_zero_formal
 
   logic                started = 1'b0;
   logic                live;
-  logic [BeatOffW-1:0] frame_beats;
+  logic [BeatOffW-1:0] last_slice_beats;
 
   always_ff @(posedge clk) begin
-    started <= 1'b1;
-    if (!started) begin
-      frame_beats <= slice_beats;
-    end
+    started          <= 1'b1;
+    last_slice_beats <= slice_beats;
   end
 
   assign live = started && rst_n;
 
-  // The slice size holds for the whole run, a fill starts inside the slice
-  // region, and no entry has the unused kind.
+  // The slice size changes only while the queue is idle, a fill starts
+  // inside the slice region, and no entry has the unused kind.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-    end else begin
-      assume (slice_beats == frame_beats);
+    end
+    if (live && !idle) begin
+      assume (slice_beats == last_slice_beats);
     end
     assume (push_entry.kind != 2'd3);
     assume (push_entry.kind != ZeroFill || push_entry.beat < slice_beats);
@@ -153,6 +152,11 @@ module sch_mux_zero_formal
       && offer.slice == expected.slice && offer.row == expected.row
       && offer.beat == expected.beat && offer.len == expected_len);
 
+  // the last command of a fill ends at the slice region end
+  a_fill_end :
+  assert property (@(posedge clk) !live || !chunking || expected.kind != ZeroFill ||
+      !expected_last || 32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats));
+
   // nothing of the entry is offered after its last command
   logic just_ended;
 
@@ -167,9 +171,48 @@ module sch_mux_zero_formal
   a_no_repeat :
   assert property (@(posedge clk) !live || !just_ended || !offer_valid);
 
+  // ===========================================================================
+  // Helper invariants
+  // ===========================================================================
+
   // helper: the chunk register holds the tracked entry while it is cut
   a_chunk :
   assert property (@(posedge clk) !live || !chunking || u_zero.active &&
       u_zero.chunk.entry == expected && u_zero.chunk.beats == expected_left);
+
+  // helper: a queued fill starts inside the slice region
+  a_queued_fill :
+  assert property (@(posedge clk) !live || !tracking || entry.kind != ZeroFill ||
+      entry.beat < slice_beats);
+
+  // helper: a fill being cut still has beats, and its next beat and the
+  // beats left add up to the slice size without a carry out
+  a_fill_left :
+  assert property (@(posedge clk) !live || !chunking || expected.kind != ZeroFill ||
+      expected_left != '0 && {1'b0, expected.beat} + {1'b0, expected_left} == {1'b0, slice_beats});
+
+  // helper: the write pointer runs the stored entries ahead of the read
+  // pointer, and the queue takes a push only with room for it
+  a_pointers :
+  assert property (@(posedge clk) !live || u_zero.stored <= CountWidth'(DEPTH) &&
+      count <= CountWidth'(DEPTH) && (!push_ready || count < CountWidth'(DEPTH)) &&
+      int'(u_zero.write_addr) == (int'(u_zero.read_addr) + int'(u_zero.stored)) % DEPTH);
+
+  // helper: the tracked entry sits in the head register or in the RAM word
+  // that its place in the queue gives
+  int tracked_word;
+
+  assign tracked_word = (int'(u_zero.read_addr) + int'(ahead) - int'(u_zero.head_valid)) % DEPTH;
+
+  a_tracked_inside :
+  assert property (@(posedge clk) !live || !tracking || ahead < level);
+
+  a_tracked_head :
+  assert property (@(posedge clk) !live || !tracking || ahead != '0 || !u_zero.head_valid ||
+      u_zero.head == entry);
+
+  a_tracked_word :
+  assert property (@(posedge clk) !live || !tracking || int'(ahead) < int'(u_zero.head_valid) ||
+      u_zero.u_ram.g_flops.store[tracked_word] == entry);
 
 endmodule
