@@ -782,7 +782,8 @@ clock is a reset, and a reset may be applied again at any clock. The memory
 may stall any channel for any time, and is assumed to send a write response
 only for a burst whose last beat it has taken, and read data only while a
 read burst is open. The frame geometry is free and may change at any clock,
-but for the address check of section 6.2.
+but for the address check of section 6.2 and the slice size of the zero
+queue.
 
 Order is checked with one tracked entry. A free input selects any push, and a
 shadow counter holds the number of entries ahead of the tracked one, which
@@ -795,8 +796,12 @@ it.
 
 The zero queue of the mux (``sch_mux_zero``) is proven in the same way, with
 the tracked entry followed from the queue through the chunker. Its input is
-assumed to hold no entry of the unused kind and no fill of zero beats, and a
-concurrent assertion checks that the mux keeps to this.
+assumed to hold no entry of the unused kind and no fill that starts at or
+past the slice size, and a concurrent assertion checks that the mux keeps to
+this. The chunker takes the beats of a fill from the slice size, so the slice
+size is assumed to change only while the queue is idle. The mux takes it from
+the encoder shadows, which load only at an SOF taken while no encode runs
+(design description, section 6), and the queue is empty by then.
 
 The memory agent has no size parameters, so it is proven with its eight
 outstanding bursts per direction and four open slice rows. The proofs of the
@@ -814,11 +819,21 @@ helper invariant is asserted and proven like any other.
 ``make formal`` runs every proof and fails on a failed or undecided proof, or
 one whose tool did not run. The proofs are listed in the following table, with
 the make target of each. The FIFO is proven by PDR at the depths up to 8 and
-by k-induction of depth 4 at depth 32, the depth of the mux's zero queue,
-where PDR had not finished after four minutes. For the induction the FIFO
-harness adds helper invariants that place the tracked entry in the FIFO's
-body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
-The zero queue is proven by PDR and the agent by k-induction of depth 6.
+by k-induction of depth 4 at depth 32, where PDR had not finished after four
+minutes. For the induction the FIFO harness adds helper invariants that place
+the tracked entry in the FIFO's body. The depths cover those of every FIFO in
+the design (2, 3, 4, 8 and 32). The agent is proven by k-induction of depth 6.
+
+The zero queue is proven by k-induction of depth 4 at DEPTH 2, 4 and 64, the
+deepest queue that the RAM wrapper keeps in flops. Its harness reads the RAM
+array as flops and adds helper invariants that place the tracked entry in the
+head register or in its RAM word, and that tie a fill's next beat and beats
+left to the slice size. The fill end property is proven that way, in 12
+seconds at DEPTH 64 (``make formal-sch_mux_zero.depth64``). With PDR, the
+same property at DEPTH 2 (``make formal-sch_mux_zero.depth2``) was still
+undecided after six minutes, because PDR has to learn the 19-bit sum and
+compare as clauses.
+
 Every proof is unbounded but one. The burst addresses of the agent are
 checked by bounded model checking to a depth of 12 clocks, on a frame of
 eight slices of under 64 beats with the configuration held, because the
@@ -865,15 +880,18 @@ command holds
 a zero fill sent with two write slots free     agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
 never waits for a slot, assuming the source                                    yices                   ``.zero_credit``
 sends fills only then
-each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
-it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
-entry's kind, slice and row that cover its
+each zero queue entry is offered as soon as    zero queue    DEPTH 2, 4        smtbmc      unbounded   ``formal-sch_mux_zero``
+it leaves the queue, as commands of the                      and 64            yices                   ``.depth2``, ``.depth4``,
+entry's kind, slice and row that cover its                                                             ``.depth64``
 beats in 16-beat steps, and nothing of it is
 offered after its last command
+the last command of a zero fill ends at the    zero queue    as above          as above    unbounded   as above
+slice region end, assuming the slice size
+holds while the queue is not idle
 =============================================  ============  ================  ==========  ==========  ==========================
 
 Every proof of the table passed in the last run of ``make formal``, which
-took about four minutes with four jobs on a loaded machine.
+took 16 minutes with two jobs on a heavily loaded machine.
 
 6.3 Assertions in Simulation
 ----------------------------
@@ -915,8 +933,9 @@ agent burst addresses               ``sch_fm_agent_order_chk``: ``a_cmd_inside``
                                     ``a_first_address``, ``a_second_address``,
                                     ``a_lengths``, ``a_slice_range``
 zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
-                                    ``a_offered``, ``a_command``, ``a_no_repeat``,
-                                    and ``a_entry_legal`` for the assumption
+                                    ``a_offered``, ``a_command``, ``a_fill_end``,
+                                    ``a_no_repeat``, and ``a_entry_legal`` for the
+                                    entry assumption
 ==================================  =====================================================
 
 6.4 Limits
@@ -937,5 +956,7 @@ The proofs have the following limits.
 * The balance FIFOs of the mux are ``sch_fifo`` instances of depth 4 and
   are covered by the FIFO proof alone. The slot model of the mux and the
   read windows of the parser have no proof.
-* The zero queue is proven at depths 2 and 4, not at its depth of 32 in the
-  design, whose FIFO is proven on its own at that depth.
+* The zero queue is proven at depths 2, 4 and 64, not at its depth of 256 in
+  the design, where the RAM wrapper places an SRAM macro that the proof has
+  no model of. Its assumption that the slice size holds while the queue is
+  not idle is not checked in simulation.
