@@ -14,5 +14,6 @@ bind sch_mux_zero sch_mux_zero_order_chk #(
     .leaves_queue(head_valid && head_ready),
     .offer_valid (offer_valid),
     .offer       (offer),
-    .take        (take)
+    .take        (take),
+    .idle        (idle)
 );

@@ -17,7 +17,8 @@ module sch_mux_zero_order_chk
     input logic                         leaves_queue,
     input logic                         offer_valid,
     input sch_mux_cmd_t                 offer,
-    input logic                         take
+    input logic                         take,
+    input logic                         idle
 );
 
   localparam int CountWidth = $clog2(DEPTH + 1);
@@ -125,6 +126,12 @@ module sch_mux_zero_order_chk
       32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats))
   else
     $error("%m: zero fill ends at beat %0d of %0d", offer.beat + BeatOffW'(offer.len), slice_beats);
+
+  // The fill lengths are worked out from the slice size, and the queue proof
+  // assumes it, so it must hold while anything is queued.
+  a_slice_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(idle) |-> $stable(slice_beats))
+  else $error("%m: slice size changed while the zero queue was busy");
 
   a_no_repeat :
   assert property (@(posedge clk) disable iff (!rst_n) just_ended |-> !offer_valid)
