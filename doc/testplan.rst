@@ -964,8 +964,8 @@ agent burst addresses               ``sch_fm_agent_order_chk``: ``a_cmd_inside``
                                     ``a_lengths``, ``a_slice_range``
 zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
                                     ``a_offered``, ``a_command``, ``a_fill_end``,
-                                    ``a_no_repeat``, and ``a_entry_legal`` for the
-                                    entry assumption
+                                    ``a_no_repeat``, and ``a_entry_legal`` and
+                                    ``a_slice_held`` for the assumptions
 ==================================  =====================================================
 
 6.4 Limits
@@ -983,10 +983,11 @@ The proofs have the following limits.
 * The slice-row rule is proven as exclusive ownership of the rows inside
   the agent. That every decoded frame shows each slice row wholly old or
   wholly new is left to the top-level tests (section 1.6).
-* The balance FIFOs of the mux are ``sch_fifo`` instances of depth 4 and
-  are covered by the FIFO proof alone. The slot model of the mux and the
-  read windows of the parser have no proof.
+* The word queues of the mux are written inline in ``sch_mux`` and have no
+  proof. A model in ``sch_mux_chk`` checks them in every simulation. The
+  slot model of the mux and the read windows of the parser have no proof.
 * The zero queue is proven at depths 2, 4 and 64, not at its depth of 256 in
   the design, where the RAM wrapper places an SRAM macro that the proof has
   no model of. Its assumption that the slice size holds while the queue is
-  not idle is not checked in simulation.
+  not idle is asserted in simulation by ``a_slice_held`` of
+  ``sch_mux_zero_order_chk``.
