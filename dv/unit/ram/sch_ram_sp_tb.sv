@@ -56,19 +56,22 @@ module sch_ram_sp_tb #(
   // Reference array and checks
   // ===========================================================================
 
-  logic        [WIDTH-1:0] reference               [DEPTH];
-  bit                      written                 [DEPTH];
-  logic        [WIDTH-1:0] held;
-  bit                      held_known = 1'b0;
-  bit                      held_taken = 1'b1;
-  bit                      read_seen = 1'b0;
-  bit                      wrote_since_read = 1'b0;
-  int unsigned             errors = 0;
-  int unsigned             writes = 0;
-  int unsigned             reads = 0;
-  int unsigned             checked_reads = 0;
-  int unsigned             held_checks = 0;
-  int unsigned             held_over_writes = 0;
+  logic        [    WIDTH-1:0] reference               [DEPTH];
+  bit                          written                 [DEPTH];
+  logic        [    WIDTH-1:0] held;
+  bit                          held_known = 1'b0;
+  bit                          held_taken = 1'b1;
+  bit                          read_seen = 1'b0;
+  bit                          wrote_since_read = 1'b0;
+  bit                          wrote_read_word = 1'b0;
+  logic        [AddrWidth-1:0] read_addr;
+  int unsigned                 errors = 0;
+  int unsigned                 writes = 0;
+  int unsigned                 reads = 0;
+  int unsigned                 checked_reads = 0;
+  int unsigned                 held_checks = 0;
+  int unsigned                 held_over_writes = 0;
+  int unsigned                 held_over_own_word = 0;
 
   task automatic fail(input string message);
     errors++;
@@ -97,6 +100,9 @@ module sch_ram_sp_tb #(
         if (wrote_since_read) begin
           held_over_writes++;
         end
+        if (wrote_read_word) begin
+          held_over_own_word++;
+        end
         if (rdata !== held) begin
           fail($sformatf("read data changed from %h to %h without a read", held, rdata));
         end
@@ -108,12 +114,17 @@ module sch_ram_sp_tb #(
       written[addr]   = 1'b1;
       writes++;
       wrote_since_read = 1'b1;
+      if (read_seen && addr == read_addr && wdata !== held) begin
+        wrote_read_word = 1'b1;
+      end
     end else if (en === 1'b1) begin
       held             = reference[addr];
       held_known       = written[addr];
       held_taken       = 1'b0;
       read_seen        = 1'b1;
       wrote_since_read = 1'b0;
+      wrote_read_word  = 1'b0;
+      read_addr        = addr;
       reads++;
     end
   endtask
@@ -214,6 +225,27 @@ module sch_ram_sp_tb #(
       wdata = random_data();
     end
 
+    // The read data must hold through writes, also of the word just read and
+    // in the clock right after the read, and through idle clocks. A macro
+    // whose read enable were set with the write would show the written word.
+    for (int round = 0; round < 64; round++) begin
+      @(posedge clk);
+      sample ();
+      @(negedge clk);
+      en   = 1'b1;
+      we   = 1'b0;
+      addr = random_address();
+      for (int step = 0; step < 4; step++) begin
+        @(posedge clk);
+        sample ();
+        @(negedge clk);
+        en    = step != 2;
+        we    = 1'b1;
+        addr  = step == 1 ? random_address() : read_addr;
+        wdata = ~reference[read_addr];
+      end
+    end
+
     new_phase();
     for (int operation = 0; operation < OPERATIONS; operation++) begin
       @(posedge clk);
@@ -227,16 +259,18 @@ module sch_ram_sp_tb #(
     @(posedge clk);
     sample ();
 
-    if (checked_reads < OPERATIONS / 10 || held_over_writes == 0) begin
+    if (checked_reads < OPERATIONS / 10 || held_over_writes == 0 || held_over_own_word < 64) begin
       fail($sformatf(
-           "stimulus too weak: %0d checked reads, %0d holds over writes",
+           "stimulus too weak: %0d checked reads, %0d holds over writes, %0d over writes of the word read",
            checked_reads,
-           held_over_writes
+           held_over_writes,
+           held_over_own_word
            ));
     end
     if (errors == 0) begin
-      $display("PASS sch_ram_sp_tb: %0d writes, %0d reads, %0d checked, %0d hold checks", writes,
-               reads, checked_reads, held_checks);
+      $display(
+          "PASS sch_ram_sp_tb: %0d writes, %0d reads, %0d checked, %0d hold checks, %0d over writes of the word read",
+          writes, reads, checked_reads, held_checks, held_over_own_word);
     end else begin
       $display("FAIL sch_ram_sp_tb: %0d errors", errors);
     end
