@@ -237,8 +237,11 @@ column's segment runs and is stored in the SRAM in between (section 7.2).
 Every RAM is an instance of ``sch_ram_sp``. The wrapper keeps arrays of up to
 4096 bits in flops. Larger ones are tiled from 256x48 macros when they have at
 most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
-number of 512-word rows, and from 512x64 macros otherwise. The instances are
-listed in the following table.
+number of 512-word rows, and from 512x64 macros otherwise. Read data changes
+only with a read and holds through write and idle clocks, because the wrapper
+drives the macros' read enable low in a write clock, where the macro would
+otherwise pass the written word through (``make run-ram_tiled``). The
+instances are listed in the following table.
 
 =================  ==============  =============  ==============================
 Store              Unit            Words x width  Macros
