@@ -332,7 +332,8 @@ figures of the design description and were not simulated.
        state either.
      - minor
      - open
-     - none yet
+     - the RAM wrapper tests (``make run-ram_tiled`` and the other ``ram_``
+       tests), read data held over writes of the word just read
    * - N2
      - Neighbourhood store, 64-pixel frame (``C = 8``), where an item is taken
        from the hold. Block L is fed back at ``P`` and the next block at
@@ -345,7 +346,7 @@ figures of the design description and were not simulated.
        hold.
      - minor
      - open
-     - none yet
+     - ``throughput_narrow``
    * - W1
      - Mux word queues, estimate. A 1920x1080 frame at 10 bpp has 1912x2 slices
        beside an 8-pixel slice. In every block row, Co carries full-range noise
@@ -369,7 +370,8 @@ figures of the design description and were not simulated.
        neither depth was set from this wait.
      - serious
      - open
-     - none yet
+     - ``throughput_1912_co``, which measures 3.92601 pixels per clock in the
+       encoder and is listed as a known issue
    * - W2
      - Mux zero fill. A 64x6 slice at 8 bpp has ``B = 3072`` and a region of 24
        beats. When its next slot at slice end is 62 or more, beat 23 holds data
@@ -382,7 +384,7 @@ figures of the design description and were not simulated.
      - minor
      - open
      - the mux checker's assertion that no fill of zero beats is queued
-       (Schorl-FBC Test Plan, section 6.1)
+       (Schorl-FBC Test Plan, section 6.1), ``no_fill``
    * - W3
      - Mux proofs. The Schorl-FBC Test Plan, sections 6.2 and 6.4, still gives
        the zero queue a depth of 32, whose FIFO is proven on its own at that
@@ -440,4 +442,4 @@ figures of the design description and were not simulated.
        completes or writes a line of one beat at slice end.
      - minor
      - open
-     - none yet
+     - ``odd_line_end``

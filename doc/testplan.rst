@@ -439,6 +439,27 @@ throughput_1912_cap      1920x1080, 1912x2 slices beside an 8-pixel slice at  I 
 throughput_64_cap        1920x1080, 64x4 slices at 10 bpp, the same image     I 3.1,
                          and checks, once from unknown values                 I 3.3,
                                                                               F 6.2
+throughput_1912_co       1920x1080, 1912x2 slices beside an 8-pixel slice at  I 3.1, W1
+                         10 bpp, ``conoise10`` with full-range Co noise
+                         beside flat Y and Cg in blocks 0 to 36 and 200 to
+                         238 of every block row, flat elsewhere. Co must
+                         take two thirds of every wide slice's budget in
+                         the model, then four pixels per clock in both
+                         directions
+throughput_narrow        64x1080 frames of one slice column, 64x6 at 8 bpp    I 3.1, N2
+                         and 64x4 at 10 bpp, four pixels per clock in both
+                         directions
+odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
+                         in a read line of one beat, in rows of two and
+                         three slices and beside an 8-pixel slice,
+                         ``budgetnoise8`` and ``mixed`` at QP_INIT 8, then
+                         every frame with slices of random bytes decoded
+                         against the model, PARSE_OVERRUN raised at least
+                         once
+no_fill                  1920x96, 64x6 slices at 8 bpp, ``budgetnoise8`` at   F 5.2, W2
+                         QP_INIT 8, at least one slice whose next slot at
+                         slice end is 62 or more in the model, so no zero
+                         beat is left in its region
 =======================  ===================================================  ============
 
 The builds without 10-bit samples and without block prediction also run

@@ -1670,6 +1670,88 @@ task automatic test_random();
 endtask
 
 // =============================================================================
+// Corner cases of the storage cuts
+// =============================================================================
+
+import "DPI-C" function int tb_substream_share(
+  input string spec,
+  input int    seed,
+  input int    column,
+  input int    substream
+);
+import "DPI-C" function int tb_slot_end_count(
+  input string spec,
+  input int    seed,
+  input int    least
+);
+
+// Every block row of the 1912-pixel slices holds full-range Co noise beside
+// flat Y and Cg in blocks 0 to 36 and 200 to 238, and flat blocks between
+// them and in the 8-pixel slice. The model must give Co two thirds of the
+// budget of every wide slice or more, with the header, Y and Cg light.
+task automatic throughput_co_noise();
+  tb_cfg_t cfg;
+  int      share;
+  cfg = cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000);
+  configure(cfg);
+  share = tb_substream_share("ppm:conoise10", 21, 0, 2);
+  expect_true($sformatf("Co takes %0d/1000 of the budget of every wide slice", share),
+              share >= 667);
+  throughput(cfg, "ppm:conoise10");
+endtask
+
+// Frames of one 64-pixel slice column at full rate, where the items of the
+// line pair above come from the block fed back just before them
+task automatic throughput_narrow();
+  throughput(cfg_make(64, 1080, 64, 6, 0, 8, 32'h0000_0000), "ppm:testsrc");
+  throughput(cfg_make(64, 1080, 64, 4, 1, 10, 32'h0001_0000), "ppm:zoneplate10");
+endtask
+
+// Slices of 72x6 at 6 bpp have regions of 21 beats, so the last line of
+// every slice in the read buffer holds one beat. Rows of two and three
+// slices, one with an 8-pixel last slice, are encoded and decoded, and then
+// decoded again with every slice filled with random bytes, whose parse reads
+// up to the last slot.
+task automatic test_odd_line_end();
+  tb_cfg_t list     [$];
+  string   images   [2];
+  int      flags;
+  int      overruns;
+  images = '{"ppm:budgetnoise8", "mixed"};
+  list.push_back(cfg_make(144, 48, 72, 6, 0, 6, 32'h0000_0000));
+  list.push_back(cfg_make(216, 48, 72, 6, 0, 6, 32'h0001_0000));
+  list.push_back(cfg_make(152, 48, 72, 6, 0, 6, 32'h0002_0000));
+  overruns = 0;
+  foreach (list[index]) begin
+    list[index].qp_init = 8;
+    expect_true("the region of a 72x6 slice at 6 bpp holds an odd count of beats",
+                (list[index].slice_w * list[index].slice_h * list[index].bpp + 127) / 128 == 21);
+    tb_note($sformatf("frame %0dx%0d, slices 72x6, 6 bpp", list[index].frame_w, list[index].frame_h
+            ));
+    foreach (images[image]) encode_decode(list[index], images[image]);
+    void'(tb_mem_corrupt(3, 64, int'($urandom()), 0));
+    flags = tb_dec_expect(1);
+    overruns += flags & 1;
+    decode_expected(1, flags);
+  end
+  expect_true($sformatf("random slices overran the budget (%0d frames)", overruns), overruns > 0);
+endtask
+
+// Slices of 64x6 at 8 bpp have regions of 24 beats, and one whose next slot
+// at slice end is 62 or more leaves no beat for a zero fill. The memory check
+// holds every byte of each region to the model, and the frame is decoded.
+task automatic test_no_fill();
+  tb_cfg_t cfg;
+  int      reached;
+  cfg = cfg_make(1920, 96, 64, 6, 0, 8, 32'h0000_0000);
+  cfg.qp_init = 8;
+  configure(cfg);
+  reached = tb_slot_end_count("ppm:budgetnoise8", 21, 62);
+  expect_true($sformatf("%0d slices end at slot 62 or later", reached), reached > 0);
+  encode_decode(cfg, "ppm:budgetnoise8");
+endtask
+
+// =============================================================================
 // Test selection
 // =============================================================================
 
@@ -1717,6 +1799,10 @@ task automatic run_test();
     "throughput_1912_flat": throughput(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000), "flat");
     "throughput_1912_cap": throughput_cap(cfg_make(1920, 1080, 1912, 2, 1, 10, 32'h0000_0000));
     "throughput_64_cap": throughput_cap(cfg_make(1920, 1080, 64, 4, 1, 10, 32'h0000_0000));
+    "throughput_1912_co": throughput_co_noise();
+    "throughput_narrow": throughput_narrow();
+    "odd_line_end": test_odd_line_end();
+    "no_fill": test_no_fill();
     "decode_full": test_decode_full();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);

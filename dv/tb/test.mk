@@ -101,6 +101,12 @@ $(eval $(call tb_test_once,throughput_1912_flat,throughput_1912_flat,default,156
 $(eval $(call tb_test_once,throughput_1912_cap,throughput_1912_cap,default,157))
 $(eval $(call tb_test_once,throughput_64_cap,throughput_64_cap,default,158))
 
+# Corner cases of the storage cuts
+$(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))
+$(eval $(call tb_test,throughput_narrow,throughput_narrow,default,145))
+$(eval $(call tb_test,odd_line_end,odd_line_end,default,146))
+$(eval $(call tb_test,no_fill,no_fill,default,147))
+
 # Every mode on the rate8 frames, once, from a random start of sch_top
 $(eval $(call tb_test_once,full_mask,rate8,default,161,sch_top,31))
 
@@ -146,3 +152,19 @@ $(addprefix run-,$(filter tb_corrupt_wide% tb_throughput_%_cap,$(TB_TESTS))): $(
 
 $(TB_CAP_NOISE): $(TB_CAP_NOISE_TOOL) $(TB_MANIFEST)
 	flock $(BUILD)/tb/images.lock $(PYTHON) $(TB_CAP_NOISE_TOOL) --size $(TB_IMAGE_SIZE) $@
+
+# Co noise in two runs of blocks of the 1912-pixel slices at 10 bpp, and
+# 8-bit noise that spends small slices up to their last slots
+TB_CO_NOISE          = $(TB_IMAGES)/conoise10.ppm
+TB_CO_NOISE_TOOL     := dv/tests/cases/make_co_noise.py
+TB_BUDGET_NOISE      = $(TB_IMAGES)/budgetnoise8.ppm
+TB_BUDGET_NOISE_TOOL := dv/tests/cases/make_budget_noise.py
+
+$(addprefix run-,$(filter tb_throughput_1912_co%,$(TB_TESTS))): $(TB_CO_NOISE)
+$(addprefix run-,$(filter tb_odd_line_end% tb_no_fill%,$(TB_TESTS))): $(TB_BUDGET_NOISE)
+
+$(TB_CO_NOISE): $(TB_CO_NOISE_TOOL) $(TB_MANIFEST)
+	flock $(BUILD)/tb/images.lock $(PYTHON) $(TB_CO_NOISE_TOOL) --size 1920x64 $@
+
+$(TB_BUDGET_NOISE): $(TB_BUDGET_NOISE_TOOL) $(TB_MANIFEST)
+	flock $(BUILD)/tb/images.lock $(PYTHON) $(TB_BUDGET_NOISE_TOOL) --size 1920x96 $@

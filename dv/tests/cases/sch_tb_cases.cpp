@@ -285,3 +285,78 @@ extern "C" int tb_mem_corrupt_wide(int amount, int seed) {
   memory().load(cfg.fm_base, mem);
   return count.blocks;
 }
+
+// =============================================================================
+// Substream load and slice ends
+// =============================================================================
+
+namespace tb {
+namespace {
+
+// The model's blocks of an image in the working configuration, by slice and
+// in block order
+std::vector<std::vector<BlockInfo>> encode_by_slice(const SchConfig& cfg, const char* spec,
+                                                    int seed) {
+  const Image image = make_image(spec, window_width(cfg), window_height(cfg), cfg.depth,
+                                 uint64_t(seed));
+  std::vector<uint8_t> mem;
+  std::vector<BlockInfo> blocks;
+  sch_encode(cfg, image.pixels, mem, &blocks);
+  std::vector<std::vector<BlockInfo>> slices(size_t(sch_spr(cfg) * sch_sr(cfg)));
+  for (const BlockInfo& info : blocks) slices[size_t(info.slice)].push_back(info);
+  for (std::vector<BlockInfo>& own : slices)
+    std::sort(own.begin(), own.end(),
+              [](const BlockInfo& a, const BlockInfo& b) { return a.n < b.n; });
+  return slices;
+}
+
+}  // namespace
+}  // namespace tb
+
+// Smallest share, in thousandths of the budget B, that one substream (0 H,
+// 1 Y, 2 Co, 3 Cg) takes of any slice of one slice column, from the model's
+// coding of an image. The bits of every substream in the first such slice
+// are noted.
+extern "C" int tb_substream_share(const char* spec, int seed, int column, int substream) {
+  SchConfig cfg = working_config();
+  cfg.mode_mask = mode_mask();
+  const std::vector<std::vector<BlockInfo>> slices = encode_by_slice(cfg, spec, seed);
+  const int spr = sch_spr(cfg);
+  int least = 1000;
+  bool first = true;
+  for (size_t slice = size_t(column); slice < slices.size(); slice += size_t(spr)) {
+    int64_t bits[4] = {0, 0, 0, 0};
+    for (const BlockInfo& info : slices[slice]) {
+      bits[0] += info.header_bits;
+      for (int component = 0; component < 3; ++component)
+        for (int step = 0; step < 4; ++step)
+          bits[1 + component] += info.group_bits[component][step];
+    }
+    least = std::min(least, int(1000 * bits[substream] / sch_budget(cfg)));
+    if (first)
+      note("%s: slice %zu of %zu blocks codes H %lld, Y %lld, Co %lld and Cg %lld bits of %d",
+           spec, slice, slices[slice].size(), (long long)bits[0], (long long)bits[1],
+           (long long)bits[2], (long long)bits[3], sch_budget(cfg));
+    first = false;
+  }
+  return least;
+}
+
+// Slices whose next slot at slice end is least or more, by the slot model
+// over the model's coding of an image
+extern "C" int tb_slot_end_count(const char* spec, int seed, int least) {
+  SchConfig cfg = working_config();
+  cfg.mode_mask = mode_mask();
+  const std::vector<std::vector<BlockInfo>> slices = encode_by_slice(cfg, spec, seed);
+  int reached = 0;
+  int largest = 0;
+  for (const std::vector<BlockInfo>& own : slices) {
+    SchSlotTrace slots;
+    sch_slot_model(cfg, own, &slots);
+    largest = std::max(largest, slots.used);
+    if (slots.used >= least) ++reached;
+  }
+  note("%s: %d of %zu slices end at slot %d or later, the latest at %d of %d", spec, reached,
+       slices.size(), least, largest, sch_ns(cfg));
+  return reached;
+}
