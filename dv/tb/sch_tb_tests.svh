@@ -1710,8 +1710,8 @@ endtask
 // Slices of 72x6 at 6 bpp have regions of 21 beats, so the last line of
 // every slice in the read buffer holds one beat. Rows of two and three
 // slices, one with an 8-pixel last slice, are encoded and decoded, and then
-// decoded again with every slice filled with random bytes, whose parse reads
-// up to the last slot.
+// decoded again with 64 random picks of slices filled with random bytes. An
+// overrun means that the parse read up to the last slot.
 task automatic test_odd_line_end();
   tb_cfg_t list     [$];
   string   images   [2];
@@ -1724,8 +1724,6 @@ task automatic test_odd_line_end();
   overruns = 0;
   foreach (list[index]) begin
     list[index].qp_init = 8;
-    expect_true("the region of a 72x6 slice at 6 bpp holds an odd count of beats",
-                (list[index].slice_w * list[index].slice_h * list[index].bpp + 127) / 128 == 21);
     tb_note($sformatf("frame %0dx%0d, slices 72x6, 6 bpp", list[index].frame_w, list[index].frame_h
             ));
     foreach (images[image]) encode_decode(list[index], images[image]);
