@@ -486,15 +486,10 @@ one-slice partial update in mid-frame           partial, no10_partial,
 ==============================================  ===============================
 
 Tests that fail for a known reason are listed as known issues with that
-reason and do not fail ``make test``. These are ``full_mask``,
-``decode_full`` and ``bp_unsupported`` until the encoder and decoder handle
-every mode, ``dec_reset_left`` and ``corrupt_any``, whose memory holds blocks
-of every mode, ``wide_slice`` until a slice wider than the frame is refused,
-and ``throughput_1912`` and ``throughput_72``, which measure less than four
-pixels per clock.
-On the current design ``corrupt_wide`` fails, because the decoder rebuilds a
-block from the low 14 bits of a wider level, and ``throughput_1912_cap``
-fails, because the encoder holds its input for 22 clocks of the frame.
+reason in ``dv/known_issues.txt`` and do not fail ``make test``. On the
+current design these are ``throughput_1912_co`` and its random-start
+variant, in which the encoder holds its input for 9,770 clocks of the frame
+(Design Review Record, section 6, finding W1).
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
