@@ -25,7 +25,7 @@ module sch_ev_xform
   localparam int Halves = 2;
   localparam int Lines = 2;
   localparam int PhaseW = 2;
-  localparam int Slots = 4;
+  localparam int Slots = 3;
   localparam int SlotW = $clog2(Slots);
   localparam int CompW = 2;
   localparam int HeaderBits = 2;
@@ -33,7 +33,9 @@ module sch_ev_xform
 
   localparam int CodeLenW = 5;
   localparam int CompLenW = GroupLenW + 2;
-  localparam int ErrW = SmpW;
+  // A source less its clamped reconstruction lies within twice the range of
+  // a component, so the error takes one bit less than a sample.
+  localparam int ErrW = SmpW - 1;
   localparam int SquareW = 2 * (ErrW - 1);
   localparam int QuarterW = SquareW + 2;
   localparam int CompDistW = QuarterW + 2;
@@ -83,10 +85,9 @@ module sch_ev_xform
   // neighbourhood store's fork.
   typedef struct packed {
     logic                  depth10;
-    logic                  above_valid;
     logic [QpW-1:0]        qp;
     sch_blk_t              pix;
-    sch_ycc_t [BlockW-1:0] upper;
+    sch_ycc_t [Halves-1:0] pred;
     info_t                 info;
   } entry_t;
 
@@ -97,22 +98,40 @@ module sch_ev_xform
   logic     [ SlotW-1:0] in_slot;
   logic     [ SlotW-1:0] next_slot;
   logic                  in_depth10;
-  logic                  in_above_valid;
   logic     [   QpW-1:0] in_qp;
   sch_blk_t              in_pix;
-  sch_ycc_t [BlockW-1:0] in_upper;
-  info_t                 info           [Slots];
+  sch_ycc_t [Halves-1:0] in_pred;
+  info_t                 info        [ Slots];
 
   entry_t                entry_in;
   entry_t                entry_out;
   logic                  entry_valid;
 
+  // Half predictions are formed on the way in, so the block carries two
+  // pixels of them instead of the eight of the line above. An average of
+  // samples lies in their range, so it fits a pixel.
+  sch_smp_t              pred_in     [Halves] [Comps];
+  sch_ycc_t [Halves-1:0] pred_pixel;
+
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      pred_pixel[h] = '0;
+      for (int comp = 0; comp < Comps; comp++) begin
+        sch_smp_t [3:0] upper;
+        for (int j = 0; j < 4; j++) begin
+          upper[j] = get_comp(nbr.above[UpperLine][NbrWinLeft+4*h+j], comp);
+        end
+        pred_in[h][comp] = xf_half_pred(upper, nbr.above_valid, comp, depth10);
+        pred_pixel[h]    = set_comp(pred_pixel[h], comp, pred_in[h][comp]);
+      end
+    end
+  end
+
   assign entry_in = '{
           depth10: depth10,
-          above_valid: nbr.above_valid,
           qp: nbr.qp,
           pix: nbr.pix,
-          upper: nbr.above[UpperLine][NbrWinLeft+:BlockW],
+          pred: pred_pixel,
           info: '{tag: nbr.tag, qp: nbr.qp, k: nbr.k}
       };
 
@@ -141,7 +160,7 @@ module sch_ev_xform
       in_valid <= in_fill;
       in_phase <= '0;
       if (in_fill) begin
-        next_slot <= next_slot + 1'b1;
+        next_slot <= (next_slot == SlotW'(Slots - 1)) ? '0 : next_slot + 1'b1;
       end
     end else if (flow) begin
       in_phase <= in_phase + 1'b1;
@@ -152,10 +171,9 @@ module sch_ev_xform
     if (in_fill) begin
       in_slot         <= next_slot;
       in_depth10      <= entry_out.depth10;
-      in_above_valid  <= entry_out.above_valid;
       in_qp           <= entry_out.qp;
       in_pix          <= entry_out.pix;
-      in_upper        <= entry_out.upper;
+      in_pred         <= entry_out.pred;
       info[next_slot] <= entry_out.info;
     end
   end
@@ -183,11 +201,7 @@ module sch_ev_xform
     ctl_now.depth10 = in_depth10;
     ctl_now.shift   = shift_of(comp, in_qp);
     for (int h = 0; h < Halves; h++) begin
-      sch_smp_t [3:0] upper;
-      for (int j = 0; j < 4; j++) begin
-        upper[j] = get_comp(in_upper[4*h+j], comp);
-      end
-      pred_now[h] = xf_half_pred(upper, in_above_valid, comp, in_depth10);
+      pred_now[h] = get_comp(in_pred[h], comp);
     end
     for (int i = 0; i < BlockPixels; i++) begin
       src_now[i] = get_comp(in_pix[i], comp);
@@ -325,7 +339,6 @@ module sch_ev_xform
   sch_smp_t   [     Halves-1:0]               s5_pred;
   xf_ihaar4_t [     Halves-1:0][   Lines-1:0] s5_lifted;
   comp_val_t                                  s5_mapped;
-  logic       [     Groups-1:0][      KW-1:0] s5_k;
   logic       [BlockPixels-1:0][CodeLenW-1:0] s5_code_len;
 
   logic       [     Groups-1:0][      KW-1:0] k_now;
@@ -380,7 +393,6 @@ module sch_ev_xform
       s5_src    <= s4_src;
       s5_pred   <= s4_pred;
       s5_mapped <= mapped_now;
-      s5_k      <= k_now;
       s5_lifted <= lifted_now;
       for (int i = 0; i < BlockPixels; i++) begin
         s5_code_len[i] <= CodeLenW'(gr_length(mapped_now[i], k_now[i/4], s4_ctl.depth10));
@@ -392,17 +404,16 @@ module sch_ev_xform
   // Stage 6: inverse core transform and group lengths
   // ===========================================================================
 
-  logic                                 s6_valid;
-  ctl_t                                 s6_ctl;
-  comp_smp_t                            s6_src;
-  sch_smp_t   [     Halves-1:0]         s6_pred;
-  xf_icore_t  [BlockPixels-1:0]         s6_inverse;
-  comp_val_t                            s6_mapped;
-  logic       [     Groups-1:0][KW-1:0] s6_k;
-  group_len_t                           s6_group_len;
+  logic                         s6_valid;
+  ctl_t                         s6_ctl;
+  comp_smp_t                    s6_src;
+  sch_smp_t   [     Halves-1:0] s6_pred;
+  xf_icore_t  [BlockPixels-1:0] s6_inverse;
+  comp_val_t                    s6_mapped;
+  group_len_t                   s6_group_len;
 
-  xf_icore_t  [BlockPixels-1:0]         inverse_now;
-  group_len_t                           group_len_now;
+  xf_icore_t  [BlockPixels-1:0] inverse_now;
+  group_len_t                   group_len_now;
 
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
@@ -435,7 +446,6 @@ module sch_ev_xform
       s6_pred      <= s5_pred;
       s6_inverse   <= inverse_now;
       s6_mapped    <= s5_mapped;
-      s6_k         <= s5_k;
       s6_group_len <= group_len_now;
     end
   end
@@ -446,16 +456,15 @@ module sch_ev_xform
 
   typedef logic signed [ErrW-1:0] err_t;
 
-  logic                                 s7_valid;
-  ctl_t                                 s7_ctl;
-  comp_smp_t                            s7_recon;
-  err_t       [BlockPixels-1:0]         s7_error;
-  comp_val_t                            s7_mapped;
-  logic       [     Groups-1:0][KW-1:0] s7_k;
-  group_len_t                           s7_group_len;
-  logic       [   CompLenW-1:0]         s7_comp_len;
+  logic                         s7_valid;
+  ctl_t                         s7_ctl;
+  comp_smp_t                    s7_recon;
+  err_t       [BlockPixels-1:0] s7_error;
+  comp_val_t                    s7_mapped;
+  group_len_t                   s7_group_len;
+  logic       [   CompLenW-1:0] s7_comp_len;
 
-  comp_smp_t                            recon_now;
+  comp_smp_t                    recon_now;
 
   always_comb begin
     for (int i = 0; i < BlockPixels; i++) begin
@@ -477,12 +486,11 @@ module sch_ev_xform
       s7_ctl <= s6_ctl;
       s7_recon <= recon_now;
       s7_mapped <= s6_mapped;
-      s7_k <= s6_k;
       s7_group_len <= s6_group_len;
       s7_comp_len  <= CompLenW'(s6_group_len[0]) + CompLenW'(s6_group_len[1]) +
           CompLenW'(s6_group_len[2]) + CompLenW'(s6_group_len[3]);
       for (int i = 0; i < BlockPixels; i++) begin
-        s7_error[i] <= s6_src[i] - recon_now[i];
+        s7_error[i] <= ErrW'(s6_src[i] - recon_now[i]);
       end
     end
   end
@@ -496,7 +504,6 @@ module sch_ev_xform
   comp_smp_t                                 s8_recon;
   logic       [BlockPixels-1:0][SquareW-1:0] s8_square;
   comp_val_t                                 s8_mapped;
-  logic       [     Groups-1:0][     KW-1:0] s8_k;
   group_len_t                                s8_group_len;
   logic       [   CompLenW-1:0]              s8_comp_len;
 
@@ -513,7 +520,6 @@ module sch_ev_xform
       s8_ctl       <= s7_ctl;
       s8_recon     <= s7_recon;
       s8_mapped    <= s7_mapped;
-      s8_k         <= s7_k;
       s8_group_len <= s7_group_len;
       s8_comp_len  <= s7_comp_len;
       for (int i = 0; i < BlockPixels; i++) begin
@@ -536,7 +542,6 @@ module sch_ev_xform
   comp_smp_t                               s9_recon;
   logic       [         3:0][QuarterW-1:0] s9_quarter;
   comp_val_t                               s9_mapped;
-  logic       [  Groups-1:0][      KW-1:0] s9_k;
   group_len_t                              s9_group_len;
   logic       [CompLenW-1:0]               s9_comp_len;
 
@@ -553,7 +558,6 @@ module sch_ev_xform
       s9_ctl       <= s8_ctl;
       s9_recon     <= s8_recon;
       s9_mapped    <= s8_mapped;
-      s9_k         <= s8_k;
       s9_group_len <= s8_group_len;
       s9_comp_len  <= s8_comp_len;
       for (int q = 0; q < 4; q++) begin
@@ -614,7 +618,7 @@ module sch_ev_xform
         out_cost <= out_cost + CostW'(s9_comp_len);
       end
       out_code.comp[s9_ctl.comp].val <= s9_mapped;
-      out_code.comp[s9_ctl.comp].k   <= s9_k;
+      out_code.comp[s9_ctl.comp].k   <= info[s9_ctl.slot].k[s9_ctl.comp];
       out_code.comp[s9_ctl.comp].len <= s9_group_len;
       for (int i = 0; i < BlockPixels; i++) begin
         out_recon[i] <= set_comp(out_recon[i], int'(s9_ctl.comp), s9_recon[i]);

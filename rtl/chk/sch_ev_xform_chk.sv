@@ -4,6 +4,7 @@
 
 module sch_ev_xform_chk
   import sch_pkg::*;
+  import sch_pred_pkg::*;
 (
     input logic                  clk,
     input logic                  rst_n,
@@ -12,6 +13,11 @@ module sch_ev_xform_chk
     input logic                  nbr_ready,
     input sch_tag_t              nbr_tag,
     input logic                  in_fill,
+    input sch_smp_t              pred_in        [2][3],
+    input logic                  flow,
+    input logic                  s6_valid,
+    input sch_smp_t  [     15:0] s6_src,
+    input sch_smp_t  [     15:0] recon_now,
     input logic                  cand_valid,
     input logic                  cand_ready,
     input sch_tag_t              cand_tag,
@@ -146,6 +152,34 @@ module sch_ev_xform_chk
   // ===========================================================================
   // Candidate contents
   // ===========================================================================
+
+  // Half predictions travel in pixel form and errors one bit narrower than a
+  // sample, which must lose nothing.
+  logic pred_fits;
+  logic error_fits;
+
+  always_comb begin
+    pred_fits = 1'b1;
+    for (int h = 0; h < 2; h++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        pred_fits &= get_comp(set_comp('0, comp, pred_in[h][comp]), comp) == pred_in[h][comp];
+      end
+    end
+    error_fits = 1'b1;
+    for (int i = 0; i < BlockPixels; i++) begin
+      sch_smp_t error;
+      error = s6_src[i] - recon_now[i];
+      error_fits &= error == SmpW'($signed(error[SmpW-2:0]));
+    end
+  end
+
+  a_pred_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |-> pred_fits)
+  else $error("%m: half prediction does not fit a pixel");
+
+  a_error_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) flow && s6_valid |-> error_fits)
+  else $error("%m: reconstruction error does not fit its register");
 
   a_code_form :
   assert property (@(posedge clk) disable iff (!rst_n) cand_valid |->
