@@ -26,6 +26,14 @@ module sch_ev_dpcm
   localparam int HeaderBits = 2;
   localparam int SquareW = 2 * SmpW;
 
+  // A residual lies within twice the range of a component, so it fits one bit
+  // less than a sample, and its mapped level fits two bits less than a value.
+  localparam int ErrW = SmpW - 1;
+  localparam int MapW = ValW - 2;
+
+  typedef logic signed [ErrW-1:0] err_t;
+  typedef logic [MapW-1:0] map_t;
+
   typedef struct packed {
     sch_tag_t       tag;
     sch_blk_t       pix;
@@ -35,6 +43,10 @@ module sch_ev_dpcm
     sch_kctx_t      k;
     sch_ycc_t [8:0] p1;
   } entry_t;
+
+  function automatic sch_ycc_t pixel_of(sch_smp_t y, sch_smp_t co, sch_smp_t cg);
+    return set_comp(set_comp(set_comp('0, 0, y), 1, co), 2, cg);
+  endfunction
 
   function automatic logic [DistW-1:0] weighted_square(sch_smp_t error, int comp);
     logic [SquareW-1:0] square;
@@ -109,8 +121,9 @@ module sch_ev_dpcm
   // Working copy of the block
   // ===========================================================================
 
-  // Line 1 runs one clock behind line 0, so its half of the block moves to
-  // its own register while the next block loads the first.
+  // Line 1 runs one clock behind line 0. Its sources stay in place, because
+  // the next block loads them no earlier than the clock that reads the last
+  // two columns, but its controls move to their own registers.
   sch_ycc_t  [       7:0] line0_src;
   sch_ycc_t  [       7:0] line0_next_src;
   sch_ycc_t  [       8:0] line0_p1;
@@ -120,10 +133,8 @@ module sch_ev_dpcm
   logic                   line0_seg_first;
   logic                   line0_row0;
 
-  sch_ycc_t  [       7:0] line1_src;
   logic      [       2:0] line1_pred;
   logic      [ShiftW-1:0] line1_shift     [Comps];
-  sch_kctx_t              line1_k;
   logic                   line1_seg_first;
 
   always_ff @(posedge clk) begin
@@ -140,10 +151,8 @@ module sch_ev_dpcm
       end
     end
     if (at[0]) begin
-      line1_src       <= line0_next_src;
       line1_pred      <= line0_pred;
       line1_shift     <= line0_shift;
-      line1_k         <= line0_k;
       line1_seg_first <= line0_seg_first;
     end
   end
@@ -179,7 +188,7 @@ module sch_ev_dpcm
     if (at[0]) begin
       next1_src <= line0_next_src[1:0];
     end else if (|at[3:1]) begin
-      next1_src <= {line1_src[2*ahead1+1], line1_src[2*ahead1]};
+      next1_src <= {line0_next_src[2*ahead1+1], line0_next_src[2*ahead1]};
     end
   end
 
@@ -252,9 +261,12 @@ module sch_ev_dpcm
     end
   end
 
-  // Two columns per line and clock
+  // Two columns per line and clock. Reconstructed samples are held in pixel
+  // form, because a clamped sample needs no more bits than its component.
+  sch_ycc_t               step0_recon     [ Hyps] [    2];
+  sch_ycc_t               step0_corner    [ Hyps];
   sch_smp_t               step0_rec       [ Hyps] [Comps] [2];
-  sch_smp_t               step0_error     [ Hyps] [Comps] [2];
+  err_t                   step0_error     [ Hyps] [Comps] [2];
   sch_smp_t               step0_upleft    [ Hyps] [Comps];
   sch_smp_t               step0_src       [Comps] [    2];
   logic      [       1:0] step0_index;
@@ -262,8 +274,9 @@ module sch_ev_dpcm
   logic      [ShiftW-1:0] step0_shift     [Comps];
   logic                   step0_seg_first;
 
+  sch_ycc_t               step1_recon     [ Hyps] [    2];
   sch_smp_t               step1_rec       [ Hyps] [Comps] [2];
-  sch_smp_t               step1_error     [ Hyps] [Comps] [2];
+  err_t                   step1_error     [ Hyps] [Comps] [2];
   sch_smp_t               step1_src       [Comps] [    2];
   logic      [       1:0] step1_index;
   logic      [    KW-1:0] step1_k         [Comps];
@@ -272,6 +285,18 @@ module sch_ev_dpcm
   logic      [       2:0] step1_pred;
   sch_kctx_t              step1_kctx;
 
+  always_comb begin
+    for (int hyp = 0; hyp < Hyps; hyp++) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        for (int column = 0; column < 2; column++) begin
+          step0_rec[hyp][comp][column] = get_comp(step0_recon[hyp][column], comp);
+          step1_rec[hyp][comp][column] = get_comp(step1_recon[hyp][column], comp);
+        end
+        step0_upleft[hyp][comp] = get_comp(step0_corner[hyp], comp);
+      end
+    end
+  end
+
   // ===========================================================================
   // Left neighbours
   // ===========================================================================
@@ -279,21 +304,25 @@ module sch_ev_dpcm
   // The block before finishes line 0 at its offset 3 and line 1 at offset 4.
   // When the next block starts right behind it the choice between its two
   // hypotheses is made on the way in, otherwise from the held copy.
-  sch_smp_t               real0           [Comps];
-  sch_smp_t               real1           [Comps];
-  sch_smp_t               other0          [Comps];
-  sch_smp_t               other1          [Comps];
-  sch_smp_t               real0_next      [Comps];
-  sch_smp_t               real1_next      [Comps];
-  sch_smp_t               other0_next     [Comps];
-  sch_smp_t               other1_next     [Comps];
-  sch_smp_t               left0           [ Hyps] [Comps];
-  sch_smp_t               left1           [ Hyps] [Comps];
-  logic                   behind0;
-  logic                   behind1;
+  sch_ycc_t real0_pixel;
+  sch_ycc_t real1_pixel;
+  sch_smp_t real0       [Comps];
+  sch_smp_t real1       [Comps];
+  sch_smp_t other0      [Comps];
+  sch_smp_t other1      [Comps];
+  sch_smp_t real0_next  [Comps];
+  sch_smp_t real1_next  [Comps];
+  sch_smp_t other0_next [Comps];
+  sch_smp_t other1_next [Comps];
+  sch_smp_t left0       [ Hyps] [Comps];
+  sch_smp_t left1       [ Hyps] [Comps];
+  logic     behind0;
+  logic     behind1;
 
   always_comb begin
     for (int comp = 0; comp < Comps; comp++) begin
+      real0[comp]       = get_comp(real0_pixel, comp);
+      real1[comp]       = get_comp(real1_pixel, comp);
       real0_next[comp]  = loop.last_dpcm ? step0_rec[HypA][comp][1] : step0_rec[HypB][comp][1];
       real1_next[comp]  = loop.last_dpcm ? step1_rec[HypA][comp][1] : step1_rec[HypB][comp][1];
       other0_next[comp] = get_comp(loop.w_left[loop.last_dpcm][0], comp);
@@ -321,12 +350,14 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (at[4]) begin
-      real0  <= real0_next;
       other0 <= other0_next;
       other1 <= other1_next;
     end
+    if (at[4]) begin
+      real0_pixel <= pixel_of(real0_next[0], real0_next[1], real0_next[2]);
+    end
     if (at[5]) begin
-      real1 <= real1_next;
+      real1_pixel <= pixel_of(real1_next[0], real1_next[1], real1_next[2]);
     end
   end
 
@@ -398,10 +429,20 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (line0_active) begin
-      step0_rec    <= rec0_next;
-      step0_error  <= error0_next;
-      step0_upleft <= upleft_next;
-      step0_src    <= line0_x;
+      for (int hyp = 0; hyp < Hyps; hyp++) begin
+        for (int column = 0; column < 2; column++) begin
+          step0_recon[hyp][column] <= pixel_of(
+              rec0_next[hyp][0][column], rec0_next[hyp][1][column], rec0_next[hyp][2][column]
+          );
+          for (int comp = 0; comp < Comps; comp++) begin
+            step0_error[hyp][comp][column] <= ErrW'(error0_next[hyp][comp][column]);
+          end
+        end
+        step0_corner[hyp] <= pixel_of(
+            upleft_next[hyp][0], upleft_next[hyp][1], upleft_next[hyp][2]
+        );
+      end
+      step0_src <= line0_x;
       for (int comp = 0; comp < Comps; comp++) begin
         step0_k[comp] <= line0_k[comp][line0_step[1]];
       end
@@ -476,17 +517,33 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (line1_active) begin
-      step1_rec   <= rec1_next;
-      step1_error <= error1_next;
-      step1_src   <= line1_x;
-      for (int comp = 0; comp < Comps; comp++) begin
-        step1_k[comp] <= line1_k[comp][2+int'(line1_step[1])];
+      for (int hyp = 0; hyp < Hyps; hyp++) begin
+        for (int column = 0; column < 2; column++) begin
+          step1_recon[hyp][column] <= pixel_of(
+              rec1_next[hyp][0][column], rec1_next[hyp][1][column], rec1_next[hyp][2][column]
+          );
+          for (int comp = 0; comp < Comps; comp++) begin
+            step1_error[hyp][comp][column] <= ErrW'(error1_next[hyp][comp][column]);
+          end
+        end
       end
+      step1_src       <= line1_x;
       step1_index     <= line1_step;
       step1_shift     <= line1_shift;
       step1_seg_first <= line1_seg_first;
       step1_pred      <= line1_pred;
-      step1_kctx      <= line1_k;
+    end
+
+    // Line 1 takes the k of its groups from line 0 in its first and third
+    // steps, and the code takes them at offset 3. Line 0 is reloaded no
+    // earlier than the end of offset 3, so no copy of its own is needed.
+    if (line1_active && !line1_step[0]) begin
+      for (int comp = 0; comp < Comps; comp++) begin
+        step1_k[comp] <= line0_k[comp][2+int'(line1_step[1])];
+      end
+    end
+    if (at[3]) begin
+      step1_kctx <= line0_k;
     end
   end
 
@@ -499,9 +556,9 @@ module sch_ev_dpcm
       for (int comp = 0; comp < Comps; comp++) begin
         for (int column = 0; column < 2; column++) begin
           step0_level[hyp][comp][column] =
-              quant_pow2(step0_error[hyp][comp][column], step0_shift[comp]);
+              quant_pow2(SmpW'(step0_error[hyp][comp][column]), step0_shift[comp]);
           step1_level[hyp][comp][column] =
-              quant_pow2(step1_error[hyp][comp][column], step1_shift[comp]);
+              quant_pow2(SmpW'(step1_error[hyp][comp][column]), step1_shift[comp]);
         end
       end
     end
@@ -512,11 +569,9 @@ module sch_ev_dpcm
   // ===========================================================================
 
   // Each step measured a clock later
-  sch_val_t                 mapped   [Hyps] [Comps] [BlockPixels];
+  map_t                     mapped   [Hyps] [Comps] [BlockPixels];
   sch_smp_t                 rec_all  [Hyps] [Comps] [BlockPixels];
   logic     [GroupLenW-1:0] group_len[Hyps] [Comps] [          4];
-  logic     [    CostW-1:0] cost0    [Hyps];
-  logic     [    CostW-1:0] cost1    [Hyps];
   logic     [    DistW-1:0] dist0    [Hyps];
   logic     [    DistW-1:0] dist1    [Hyps];
 
@@ -524,15 +579,11 @@ module sch_ev_dpcm
   sch_val_t                 map1_now [Hyps] [Comps] [          2];
   logic     [GroupLenW-1:0] len0_now [Hyps] [Comps];
   logic     [GroupLenW-1:0] len1_now [Hyps] [Comps];
-  logic     [    CostW-1:0] cost0_now[Hyps];
-  logic     [    CostW-1:0] cost1_now[Hyps];
   logic     [    DistW-1:0] dist0_now[Hyps];
   logic     [    DistW-1:0] dist1_now[Hyps];
 
   always_comb begin
     for (int hyp = 0; hyp < Hyps; hyp++) begin
-      cost0_now[hyp] = '0;
-      cost1_now[hyp] = '0;
       dist0_now[hyp] = '0;
       dist1_now[hyp] = '0;
       for (int comp = 0; comp < Comps; comp++) begin
@@ -550,8 +601,6 @@ module sch_ev_dpcm
           dist1_now[hyp] = dist1_now[hyp] +
               weighted_square(step1_src[comp][column] - step1_rec[hyp][comp][column], comp);
         end
-        cost0_now[hyp] = cost0_now[hyp] + CostW'(len0_now[hyp][comp]);
-        cost1_now[hyp] = cost1_now[hyp] + CostW'(len1_now[hyp][comp]);
       end
     end
   end
@@ -559,14 +608,13 @@ module sch_ev_dpcm
   always_ff @(posedge clk) begin
     if (measure0) begin
       for (int hyp = 0; hyp < Hyps; hyp++) begin
-        cost0[hyp] <= (step0_index == '0) ? cost0_now[hyp] : cost0[hyp] + cost0_now[hyp];
         dist0[hyp] <= (step0_index == '0) ? dist0_now[hyp] : dist0[hyp] + dist0_now[hyp];
         for (int comp = 0; comp < Comps; comp++) begin
           group_len[hyp][comp][int'(step0_index[1])] <= step0_index[0] ?
               group_len[hyp][comp][int'(step0_index[1])] + len0_now[hyp][comp] :
               len0_now[hyp][comp];
           for (int column = 0; column < 2; column++) begin
-            mapped[hyp][comp][2*step0_index+column]  <= map0_now[hyp][comp][column];
+            mapped[hyp][comp][2*step0_index+column]  <= MapW'(map0_now[hyp][comp][column]);
             rec_all[hyp][comp][2*step0_index+column] <= step0_rec[hyp][comp][column];
           end
         end
@@ -574,14 +622,13 @@ module sch_ev_dpcm
     end
     if (measure1) begin
       for (int hyp = 0; hyp < Hyps; hyp++) begin
-        cost1[hyp] <= (step1_index == '0) ? cost1_now[hyp] : cost1[hyp] + cost1_now[hyp];
         dist1[hyp] <= (step1_index == '0) ? dist1_now[hyp] : dist1[hyp] + dist1_now[hyp];
         for (int comp = 0; comp < Comps; comp++) begin
           group_len[hyp][comp][2+int'(step1_index[1])] <= step1_index[0] ?
               group_len[hyp][comp][2+int'(step1_index[1])] + len1_now[hyp][comp] :
               len1_now[hyp][comp];
           for (int column = 0; column < 2; column++) begin
-            mapped[hyp][comp][8+2*step1_index+column]  <= map1_now[hyp][comp][column];
+            mapped[hyp][comp][8+2*step1_index+column]  <= MapW'(map1_now[hyp][comp][column]);
             rec_all[hyp][comp][8+2*step1_index+column] <= step1_rec[hyp][comp][column];
           end
         end
@@ -594,11 +641,27 @@ module sch_ev_dpcm
   // ===========================================================================
 
   // At offset 5 the last two columns of line 1 are still in the step
-  // register, and the decision of the block before picks the hypothesis.
-  logic     chosen;
-  sch_blk_t recon_now;
+  // register, and the decision of the block before picks the hypothesis. That
+  // decision is already the latest one at offset 4, so the pick is registered
+  // then to keep its fanout off the loop path.
+  logic                 chosen;
+  sch_blk_t             recon_now;
+  logic     [CostW-1:0] cost_now;
 
-  assign chosen = loop.last_dpcm ? 1'(HypA) : 1'(HypB);
+  always_ff @(posedge clk) begin
+    chosen <= loop.last_dpcm ? 1'(HypA) : 1'(HypB);
+  end
+
+  // The cost is the sum of the group lengths of the chosen hypothesis.
+  always_comb begin
+    cost_now = CostW'(HeaderBits);
+    for (int comp = 0; comp < Comps; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        cost_now = cost_now + CostW'(group_len[chosen][comp][group]);
+      end
+      cost_now = cost_now + CostW'(len1_now[chosen][comp]);
+    end
+  end
 
   always_comb begin
     recon_now = '0;
@@ -621,7 +684,7 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (at[5]) begin
-      loop.cost         <= CostW'(HeaderBits) + cost0[chosen] + cost1[chosen] + cost1_now[chosen];
+      loop.cost         <= cost_now;
       loop.distortion   <= dist0[chosen] + dist1[chosen] + dist1_now[chosen];
 
       loop.code.mode    <= ModeDpcm;
@@ -632,10 +695,10 @@ module sch_ev_dpcm
       loop.code.hdr_len <= HdrLenW'(HeaderBits);
       for (int comp = 0; comp < Comps; comp++) begin
         for (int pixel = 0; pixel < BlockPixels - 2; pixel++) begin
-          loop.code.comp[comp].val[pixel] <= mapped[chosen][comp][pixel];
+          loop.code.comp[comp].val[pixel] <= ValW'(mapped[chosen][comp][pixel]);
         end
-        loop.code.comp[comp].val[14] <= map1_now[chosen][comp][0];
-        loop.code.comp[comp].val[15] <= map1_now[chosen][comp][1];
+        loop.code.comp[comp].val[14] <= ValW'(MapW'(map1_now[chosen][comp][0]));
+        loop.code.comp[comp].val[15] <= ValW'(MapW'(map1_now[chosen][comp][1]));
         loop.code.comp[comp].k <= step1_kctx[comp];
         loop.code.comp[comp].len[0] <= group_len[chosen][comp][0];
         loop.code.comp[comp].len[1] <= group_len[chosen][comp][1];

@@ -15,6 +15,7 @@ bind sch_ev_dpcm sch_ev_dpcm_chk u_sch_ev_dpcm_chk (
     .nbr_above_valid(nbr.above_valid),
     .nbr_k          (nbr.k),
     .launch         (loop.launch),
+    .last_dpcm      (loop.last_dpcm),
     .held           (loop.held),
     .at             (at),
     .done           (loop.done),

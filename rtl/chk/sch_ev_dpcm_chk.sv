@@ -18,6 +18,7 @@ module sch_ev_dpcm_chk
     input logic                    nbr_above_valid,
     input sch_kctx_t               nbr_k,
     input logic                    launch,
+    input logic                    last_dpcm,
     input logic                    held,
     input logic       [       5:0] at,
     input logic                    done,
@@ -243,6 +244,11 @@ module sch_ev_dpcm_chk
       step1_rec[0] == step1_rec[1] && step1_level[0] == step1_level[1])
   else $error("%m: hypotheses differ on line 1 at a segment start");
 
+  // The result picks its hypothesis from the decision seen at offset 4.
+  a_decision_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) at[5] |-> last_dpcm == $past(last_dpcm))
+  else $error("%m: decision of the block before changed between offsets 4 and 5");
+
   a_cost_sum :
   assert property (@(posedge clk) disable iff (!rst_n) done |->
       32'(cost) == 32'(code.hdr_len) + 32'(code.comp[0].len[0]) + 32'(code.comp[0].len[1]) +
@@ -251,6 +257,62 @@ module sch_ev_dpcm_chk
       32'(code.comp[2].len[0]) + 32'(code.comp[2].len[1]) + 32'(code.comp[2].len[2]) +
       32'(code.comp[2].len[3]))
   else $error("%m: cost %0d is not the sum of the header and group lengths", cost);
+
+  // The step registers keep reconstructed samples in pixel form, residuals one
+  // bit narrower than a sample and mapped levels two bits narrower than a
+  // value, which must lose nothing.
+  function automatic logic fits_pixel(sch_smp_t value, int comp);
+    return get_comp(set_comp('0, comp, value), comp) == value;
+  endfunction
+
+  function automatic logic fits_error(sch_smp_t error);
+    return error == SmpW'($signed(error[SmpW-2:0]));
+  endfunction
+
+  function automatic logic fits_map(sch_level_t level);
+    return map_signed(level) < ValW'(1 << (ValW - 2));
+  endfunction
+
+  logic narrow_ok0;
+  logic narrow_ok1;
+  logic map_ok0;
+  logic map_ok1;
+
+  always_comb begin
+    narrow_ok0 = 1'b1;
+    narrow_ok1 = 1'b1;
+    map_ok0    = 1'b1;
+    map_ok1    = 1'b1;
+    for (int hyp = 0; hyp < 2; hyp++) begin
+      for (int comp = 0; comp < 3; comp++) begin
+        narrow_ok0 &= fits_pixel(line0_a[hyp][comp], comp);
+        for (int column = 0; column < 2; column++) begin
+          narrow_ok0 &= fits_pixel(rec0_next[hyp][comp][column], comp);
+          narrow_ok0 &= fits_error(error0_next[hyp][comp][column]);
+          narrow_ok1 &= fits_pixel(rec1_next[hyp][comp][column], comp);
+          narrow_ok1 &= fits_error(error1_next[hyp][comp][column]);
+          map_ok0 &= fits_map(step0_level[hyp][comp][column]);
+          map_ok1 &= fits_map(step1_level[hyp][comp][column]);
+        end
+      end
+    end
+  end
+
+  a_narrow_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n) line0_active |-> narrow_ok0)
+  else $error("%m: a line 0 sample or residual does not fit its register");
+
+  a_narrow_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n) line1_active |-> narrow_ok1)
+  else $error("%m: a line 1 sample or residual does not fit its register");
+
+  a_map_line0 :
+  assert property (@(posedge clk) disable iff (!rst_n) measure0 |-> map_ok0)
+  else $error("%m: a line 0 mapped level does not fit its register");
+
+  a_map_line1 :
+  assert property (@(posedge clk) disable iff (!rst_n) measure1 |-> map_ok1)
+  else $error("%m: a line 1 mapped level does not fit its register");
 
   // ===========================================================================
   // Step state
