@@ -261,9 +261,10 @@ module sch_ev_dpcm
     end
   end
 
-  // Two columns per line and clock. Reconstructed samples are held in pixel
-  // form, because a clamped sample needs no more bits than its component.
-  sch_ycc_t               step0_recon     [ Hyps] [    2];
+  // Two columns per line and clock. The upper left sample is held in pixel
+  // form, because a clamped sample needs no more bits than its component. The
+  // step results stay at full width, because a sign bit copied into the top
+  // bits would add load to the left-neighbour select of the loop.
   sch_ycc_t               step0_corner    [ Hyps];
   sch_smp_t               step0_rec       [ Hyps] [Comps] [2];
   err_t                   step0_error     [ Hyps] [Comps] [2];
@@ -274,7 +275,6 @@ module sch_ev_dpcm
   logic      [ShiftW-1:0] step0_shift     [Comps];
   logic                   step0_seg_first;
 
-  sch_ycc_t               step1_recon     [ Hyps] [    2];
   sch_smp_t               step1_rec       [ Hyps] [Comps] [2];
   err_t                   step1_error     [ Hyps] [Comps] [2];
   sch_smp_t               step1_src       [Comps] [    2];
@@ -288,10 +288,6 @@ module sch_ev_dpcm
   always_comb begin
     for (int hyp = 0; hyp < Hyps; hyp++) begin
       for (int comp = 0; comp < Comps; comp++) begin
-        for (int column = 0; column < 2; column++) begin
-          step0_rec[hyp][comp][column] = get_comp(step0_recon[hyp][column], comp);
-          step1_rec[hyp][comp][column] = get_comp(step1_recon[hyp][column], comp);
-        end
         step0_upleft[hyp][comp] = get_comp(step0_corner[hyp], comp);
       end
     end
@@ -429,12 +425,10 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (line0_active) begin
+      step0_rec <= rec0_next;
       for (int hyp = 0; hyp < Hyps; hyp++) begin
-        for (int column = 0; column < 2; column++) begin
-          step0_recon[hyp][column] <= pixel_of(
-              rec0_next[hyp][0][column], rec0_next[hyp][1][column], rec0_next[hyp][2][column]
-          );
-          for (int comp = 0; comp < Comps; comp++) begin
+        for (int comp = 0; comp < Comps; comp++) begin
+          for (int column = 0; column < 2; column++) begin
             step0_error[hyp][comp][column] <= ErrW'(error0_next[hyp][comp][column]);
           end
         end
@@ -517,12 +511,10 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (line1_active) begin
+      step1_rec <= rec1_next;
       for (int hyp = 0; hyp < Hyps; hyp++) begin
-        for (int column = 0; column < 2; column++) begin
-          step1_recon[hyp][column] <= pixel_of(
-              rec1_next[hyp][0][column], rec1_next[hyp][1][column], rec1_next[hyp][2][column]
-          );
-          for (int comp = 0; comp < Comps; comp++) begin
+        for (int comp = 0; comp < Comps; comp++) begin
+          for (int column = 0; column < 2; column++) begin
             step1_error[hyp][comp][column] <= ErrW'(error1_next[hyp][comp][column]);
           end
         end

@@ -148,6 +148,19 @@ module sch_ev_xform
       .out_data (entry_out)
   );
 
+  // The slot number never reaches Slots, so reads stop at the last slot
+  // instead of passing the end of the array.
+  function automatic info_t slot_info(logic [SlotW-1:0] slot);
+    info_t held;
+    held = info[0];
+    for (int index = 1; index < Slots; index++) begin
+      if (slot == SlotW'(index)) begin
+        held = info[index];
+      end
+    end
+    return held;
+  endfunction
+
   assign in_load = flow && (!in_valid || in_phase == PhaseW'(Comps));
   assign in_fill = in_load && entry_valid;
 
@@ -345,10 +358,12 @@ module sch_ev_xform
   comp_val_t                                  mapped_now;
 
   always_comb begin
-    k_now = info[s4_ctl.slot].k[0];
+    sch_kctx_t slot_k;
+    slot_k = slot_info(s4_ctl.slot).k;
+    k_now  = slot_k[0];
     for (int comp = 1; comp < Comps; comp++) begin
       if (s4_ctl.comp == CompW'(comp)) begin
-        k_now = info[s4_ctl.slot].k[comp];
+        k_now = slot_k[comp];
       end
     end
     for (int i = 0; i < BlockPixels; i++) begin
@@ -573,16 +588,18 @@ module sch_ev_xform
 
   // Components land one a clock. Distortion and cost accumulate from Y, and
   // the candidate turns valid with Cg.
-  logic      [CompDistW-1:0] comp_dist;
-  logic      [WeightedW-1:0] weighted;
-  logic                      last_comp;
+  logic      [CompDistW-1:0]         comp_dist;
+  logic      [WeightedW-1:0]         weighted;
+  logic                              last_comp;
+  info_t                             out_info;
+  logic      [   Groups-1:0][KW-1:0] out_k;
 
-  sch_tag_t                  out_tag;
-  logic      [      QpW-1:0] out_qp;
-  logic      [    DistW-1:0] out_dist;
-  logic      [    CostW-1:0] out_cost;
-  sch_code_t                 out_code;
-  sch_blk_t                  out_recon;
+  sch_tag_t                          out_tag;
+  logic      [      QpW-1:0]         out_qp;
+  logic      [    DistW-1:0]         out_dist;
+  logic      [    CostW-1:0]         out_cost;
+  sch_code_t                         out_code;
+  sch_blk_t                          out_recon;
 
   always_comb begin
     comp_dist = CompDistW'(s9_quarter[0]) + CompDistW'(s9_quarter[1]) +
@@ -593,6 +610,13 @@ module sch_ev_xform
       default:   weighted = WeightedW'(comp_dist) * WeightedW'(DistWeightCg);
     endcase
     last_comp = s9_ctl.comp == CompW'(Comps - 1);
+    out_info = slot_info(s9_ctl.slot);
+    out_k = out_info.k[0];
+    for (int comp = 1; comp < Comps; comp++) begin
+      if (s9_ctl.comp == CompW'(comp)) begin
+        out_k = out_info.k[comp];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -618,14 +642,14 @@ module sch_ev_xform
         out_cost <= out_cost + CostW'(s9_comp_len);
       end
       out_code.comp[s9_ctl.comp].val <= s9_mapped;
-      out_code.comp[s9_ctl.comp].k   <= info[s9_ctl.slot].k[s9_ctl.comp];
+      out_code.comp[s9_ctl.comp].k   <= out_k;
       out_code.comp[s9_ctl.comp].len <= s9_group_len;
       for (int i = 0; i < BlockPixels; i++) begin
         out_recon[i] <= set_comp(out_recon[i], int'(s9_ctl.comp), s9_recon[i]);
       end
       if (last_comp) begin
-        out_tag <= info[s9_ctl.slot].tag;
-        out_qp  <= info[s9_ctl.slot].qp;
+        out_tag <= out_info.tag;
+        out_qp  <= out_info.qp;
       end
     end
   end
