@@ -346,11 +346,9 @@ module sch_ev_dpcm
 
   always_ff @(posedge clk) begin
     if (at[4]) begin
-      other0 <= other0_next;
-      other1 <= other1_next;
-    end
-    if (at[4]) begin
       real0_pixel <= pixel_of(real0_next[0], real0_next[1], real0_next[2]);
+      other0      <= other0_next;
+      other1      <= other1_next;
     end
     if (at[5]) begin
       real1_pixel <= pixel_of(real1_next[0], real1_next[1], real1_next[2]);

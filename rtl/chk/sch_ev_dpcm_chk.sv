@@ -258,9 +258,9 @@ module sch_ev_dpcm_chk
       32'(code.comp[2].len[3]))
   else $error("%m: cost %0d is not the sum of the header and group lengths", cost);
 
-  // The step registers keep reconstructed samples in pixel form, residuals one
-  // bit narrower than a sample and mapped levels two bits narrower than a
-  // value, which must lose nothing.
+  // The held neighbours are kept in pixel form, residuals one bit narrower
+  // than a sample and mapped levels two bits narrower than a value, which
+  // must lose nothing.
   function automatic logic fits_pixel(sch_smp_t value, int comp);
     return get_comp(set_comp('0, comp, value), comp) == value;
   endfunction
