@@ -1608,3 +1608,48 @@ margins apart. The flat run of ``make synth`` with this evaluator has
 1,052,282 cells and 120,038 registers, 11,102 of them in the evaluator, and
 meets 12.5 ns by 0.01 ns. Its latest path lies inside the DPCM evaluator,
 and no block-prediction path is among the paths it reports.
+
+The DPCM and transform evaluators were later cut down to the storage their
+schedules need. In the DPCM evaluator, line 1 reads its sources from the
+working copy in place, because the next block reloads that copy no earlier
+than the clock that reads the last two columns. Residuals are held one bit
+and mapped levels two bits narrower than their generic types, and the upper
+left sample and the held left neighbours in pixel form. The step results
+keep their full width, because a sign bit copied into the top bits would add
+load to the left-neighbour select of the loop. Line 1 and the code take k
+from line 0 before the next block reloads it, and the cost is summed from
+the group lengths at offset 5. The hypothesis of the result is picked by a
+register loaded at offset 4, where the decision of the block before is
+already the latest one, which takes that fanout off the loop path. The
+transform evaluator forms the two half predictions of a block as the block
+enters, so its skid and input registers carry two pixels in place of eight
+of the line above. It reads k from the block's slot in the last stage, keeps
+three slots, as many blocks as lie between its input and output registers,
+and holds the reconstruction error one bit narrower. The checkers assert
+that no narrowed value loses a bit.
+
+Keeping a started block at the head of the DPCM evaluator's queue until
+offset 2, so that its steps read it in place, would have saved about 600
+more registers. It takes an entry from the waiting blocks, however, and the
+loop then missed its full rate (``make run-loop_rate``), so the queue still
+lets a block go at its launch.
+
+Each evaluator was built alone through its flat-port wrapper with ``make
+synth``, at 12.5 ns and with the period of a copy of the constraints set to
+11.8 ns, before and after these changes. The results are given in the
+following table, with slack in ns by the layout estimate.
+
+============  ======  =======  =========  ===========  ===========
+Unit          RTL     Cells    Registers  Slack 12.5   Slack 11.8
+============  ======  =======  =========  ===========  ===========
+sch_ev_dpcm   Before  104,184  9,792      +0.09        -0.32
+sch_ev_dpcm   After   99,821   9,357      +0.05        -0.31
+sch_ev_xform  Before  79,400   11,247     +0.11        +0.29
+sch_ev_xform  After   75,765   10,565     +0.03        +0.26
+============  ======  =======  =========  ===========  ===========
+
+The latest DPCM path runs from ``last_dpcm`` or the depth flag into the step
+registers of the loop in every run but the one after the changes at
+12.5 ns, where it ends in the distortion sum. The latest transform path runs
+from ``s5_lifted`` into ``s6_inverse`` in every run, and these changes do not
+touch it.
