@@ -1141,16 +1141,18 @@ Offset  DPCM evaluator                              Decision
         4 and 5                                     column 7 of each, read from the
                                                     evaluators' holds, to the evaluator
 4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
-                                                    the room; code and reconstruction of W
-                                                    copied from its hold; retire pulse to
-                                                    every candidate; candidate banks freed
+                                                    the room; code of W written into the
+                                                    block's code queue slot, its
+                                                    reconstruction and k copied; retire pulse
+                                                    to every candidate; candidate banks freed
 5       Lengths and distortion of the last          None
         columns, hypothesis of the block selected
 6       Result held for the decision                lambda R of DPCM, rules 1 and 2 and cost
                                                     cap of DPCM, fullness for both choices
 7       None                                        DPCM against W, decision registered; QPT
                                                     of both fullness values
-8       None                                        Code queue push, slice contexts written
+8       None                                        DPCM code written over the slot when DPCM
+                                                    wins, slot counted; slice contexts written
 9       None                                        ``rec`` and ``fb`` pulses
 ======  ==========================================  ==========================================
 
@@ -1291,8 +1293,17 @@ compact entries, which covers the two queued and the two banked scores of
 each of its candidates. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
-candidates are retired together. The decision's own payload copies are
-then only W from offset 4 to 8, the code queue and the ``rec`` register.
+candidates are retired together.
+
+The decision keeps no code of its own outside the code queue. Every
+launched block owns a slot of the queue from its launch, because the launch
+waits for room for every block in flight. The code, tag, QP and cost of W
+are written into the block's slot at offset 4, and the DPCM code, QP and
+cost replace them at offset 8 when DPCM wins. The slot is counted at offset
+8, and only counted slots are shown to the coder, which registers the head
+as it takes it. The k that an adaptive W leaves is formed at offset 4 and
+kept with the reconstruction of W until offset 8, where the ``rec``
+register takes the chosen reconstruction.
 The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
 
 The payload of block N is in its hold from offset 1 at the latest: its score

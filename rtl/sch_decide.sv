@@ -38,7 +38,6 @@ module sch_decide
   localparam int RoomW = BudgetW + 3;
   localparam int FullW = ThW;
   localparam int Contexts = 2 ** SliceColW;
-  localparam int CodeW = $bits(sch_tag_t) + QpW + CostW + $bits(sch_code_t);
   localparam int CountW = $clog2(OUT_DEPTH + 1);
 
   // Scenario index: the block before chose DPCM (1) or another mode (0)
@@ -76,6 +75,17 @@ module sch_decide
   assign qp_ceiling   = qp_max(depth10);
   assign rate         = 2'(rate_index(depth10, cfg.fmt.bpp));
   assign block_budget = 10'(cfg.fmt.bpp) << 4;
+
+  // k every column keeps after an adaptive code
+  function automatic sch_kctx_t code_k(sch_comp_code_t [2:0] comps);
+    sch_kctx_t k;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        k[comp][group] = k_next(group_sum(comps[comp], group), depth10);
+      end
+    end
+    return k;
+  endfunction
 
   function automatic logic [QpW-1:0] qp_of_fullness(logic signed [FullW-1:0] fullness);
     logic [3:0] index;
@@ -550,38 +560,48 @@ module sch_decide
   sch_mode_e                 other_mode;
   logic        [  CostW-1:0] other_cost;
   logic        [WeightW-1:0] other_weight;
-  sch_code_t                 other_code;
+  sch_kctx_t                 other_k;
   sch_blk_t                  other_recon;
   logic signed [  RoomW-1:0] room_now;
 
   assign other_now = other_win[decided_dpcm];
 
-  always_ff @(posedge clk) begin
-    if (at[4]) begin
-      sch_mode_e mode;
-      logic [CostW-1:0] cost;
-      logic [WeightW-1:0] weight_chosen;
-      sch_code_t code_chosen;
-      sch_blk_t recon_chosen;
-      mode          = ModeMid;
-      cost          = '0;
-      weight_chosen = '0;
-      code_chosen   = '0;
-      recon_chosen  = '0;
-      for (int index = 0; index < Cands; index++) begin
-        if (other_now[index]) begin
-          mode          = sch_mode_e'(index);
-          cost          = cost | bank_cost[index][bank_at[4]];
-          weight_chosen = weight_chosen | weight[index];
-          code_chosen   = code_chosen | in_code[index];
-          recon_chosen  = recon_chosen | in_recon[index];
+  // W of the block, selected by the decision of the block before
+  sch_mode_e               w_mode;
+  logic      [  CostW-1:0] w_cost;
+  logic      [WeightW-1:0] w_weight;
+  sch_code_t               w_code;
+  sch_kctx_t               w_k;
+  sch_blk_t                w_recon;
+
+  always_comb begin
+    w_mode   = ModeMid;
+    w_cost   = '0;
+    w_weight = '0;
+    w_code   = '0;
+    w_k      = '0;
+    w_recon  = '0;
+    for (int index = 0; index < Cands; index++) begin
+      if (other_now[index]) begin
+        w_mode   = sch_mode_e'(index);
+        w_cost   = w_cost | bank_cost[index][bank_at[4]];
+        w_weight = w_weight | weight[index];
+        w_code   = w_code | in_code[index];
+        w_recon  = w_recon | in_recon[index];
+        if (adaptive_mode(sch_mode_e'(index))) begin
+          w_k = w_k | code_k(in_code[index].comp);
         end
       end
-      other_mode   <= mode;
-      other_cost   <= cost;
-      other_weight <= weight_chosen;
-      other_code   <= code_chosen;
-      other_recon  <= recon_chosen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (at[4]) begin
+      other_mode   <= w_mode;
+      other_cost   <= w_cost;
+      other_weight <= w_weight;
+      other_k      <= w_k;
+      other_recon  <= w_recon;
       used_last    <= used_before[decided_dpcm];
       room_now     <= room[decided_dpcm];
     end
@@ -674,7 +694,6 @@ module sch_decide
   // ===========================================================================
 
   logic      [  CostW-1:0] chosen_cost;
-  sch_code_t               chosen_code;
   sch_blk_t                chosen_recon;
   sch_mode_e               chosen_mode;
   logic      [    QpW-1:0] chosen_qp;
@@ -682,7 +701,6 @@ module sch_decide
   logic      [BudgetW-1:0] used_after;
 
   assign chosen_cost  = decided_dpcm ? loop.cost : other_cost;
-  assign chosen_code  = decided_dpcm ? loop.code : other_code;
   assign chosen_recon = decided_dpcm ? loop.recon : other_recon;
   assign chosen_mode  = decided_dpcm ? ModeDpcm : other_mode;
   assign used_after   = used_last + BudgetW'(chosen_cost);
@@ -695,10 +713,13 @@ module sch_decide
     endcase
     // Midpoint and two-color codes carry no k, so such a block leaves the k it
     // was given, which the DPCM candidate of every block carries.
-    for (int comp = 0; comp < 3; comp++) begin
-      for (int group = 0; group < 4; group++) begin
-        k_left[comp][group] = adaptive_mode(chosen_mode) ? k_next(
-            group_sum(chosen_code.comp[comp], group), depth10) : loop.code.comp[comp].k[group];
+    if (decided_dpcm) begin
+      k_left = code_k(loop.code.comp);
+    end else if (adaptive_mode(other_mode)) begin
+      k_left = other_k;
+    end else begin
+      for (int comp = 0; comp < 3; comp++) begin
+        k_left[comp] = loop.code.comp[comp].k;
       end
     end
   end
@@ -716,31 +737,82 @@ module sch_decide
   // Outputs
   // ===========================================================================
 
-  logic             code_push;
-  logic [CodeW-1:0] code_in;
-  logic [CodeW-1:0] code_out;
+  // Every launched block owns a slot of the code queue from its launch, so
+  // the code of W is written into that slot at offset 4 and replaced by the
+  // DPCM code at offset 8 when DPCM wins. The slot is counted at offset 8, and
+  // the coder registers the head as it takes it.
+  typedef struct packed {
+    sch_tag_t         tag;
+    logic [QpW-1:0]   qp;
+    logic [CostW-1:0] cost;
+    sch_code_t        code;
+  } code_entry_t;
+
+  localparam int SlotW = $clog2(OUT_DEPTH);
+
+  code_entry_t             slot          [OUT_DEPTH];
+  logic        [SlotW-1:0] stage_pointer;
+  logic        [SlotW-1:0] write_pointer;
+  logic        [SlotW-1:0] read_pointer;
+  logic                    code_push;
+  logic                    code_pop;
+  logic        [  QpW-1:0] other_qp;
+
+  function automatic logic [SlotW-1:0] next_slot(logic [SlotW-1:0] pointer);
+    return pointer == SlotW'(OUT_DEPTH - 1) ? '0 : pointer + 1'b1;
+  endfunction
 
   assign code_push = at[8];
-  assign code_in   = {final_tag, chosen_qp, chosen_cost, chosen_code};
+  assign code_pop  = code.valid && code.ready;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  sch_fifo #(
-      .WIDTH(CodeW),
-      .DEPTH(OUT_DEPTH)
-  ) u_code_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (code_push),
-      .in_ready (),
-      .in_data  (code_in),
-      .out_valid(code.valid),
-      .out_ready(code.ready),
-      .out_data (code_out),
-      .count    (out_count)
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  always_comb begin
+    case (w_mode)
+      ModeMid: other_qp = qp_ceiling;
+      ModeTwo: other_qp = '0;
+      default: other_qp = late_qp;
+    endcase
+  end
 
-  assign {code.tag, code.qp, code.cost, code.code} = code_out;
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < OUT_DEPTH; index++) begin
+      if (at[4] && stage_pointer == SlotW'(index)) begin
+        slot[index].tag  <= late_tag;
+        slot[index].qp   <= other_qp;
+        slot[index].cost <= w_cost;
+        slot[index].code <= w_code;
+      end else if (code_push && decided_dpcm && write_pointer == SlotW'(index)) begin
+        slot[index].qp   <= final_qp;
+        slot[index].cost <= loop.cost;
+        slot[index].code <= loop.code;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_pointer <= '0;
+      write_pointer <= '0;
+      read_pointer  <= '0;
+      out_count     <= '0;
+    end else begin
+      if (at[4]) begin
+        stage_pointer <= next_slot(stage_pointer);
+      end
+      if (code_push) begin
+        write_pointer <= next_slot(write_pointer);
+      end
+      if (code_pop) begin
+        read_pointer <= next_slot(read_pointer);
+      end
+      out_count <= out_count + CountW'(code_push) - CountW'(code_pop);
+    end
+  end
+
+  assign code.valid = out_count != '0;
+  assign code.tag   = slot[read_pointer].tag;
+  assign code.qp    = slot[read_pointer].qp;
+  assign code.cost  = slot[read_pointer].cost;
+  assign code.code  = slot[read_pointer].code;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
