@@ -1288,12 +1288,14 @@ Their stages stop only while a finished candidate, or a transform component,
 waits in the last stage for the output register, so a candidate that waits
 in the output register for the retire of the block before costs no clock
 while bubbles pass. The midpoint evaluator keeps its compact output
-register (pixels, rate, flat flag, map and second color) and a hold of four
+register (pixels, rate, two-color flag) and a hold of four
 compact entries, which covers the two queued and the two banked scores of
 each of its candidates. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
-candidates are retired together.
+candidates are retired together. The map and second color of the two-color
+code are not held, because they follow from the pixels, so they are formed
+again at the head of the hold.
 
 The decision keeps no code of its own outside the code queue. Every
 launched block owns a slot of the queue from its launch, because the launch

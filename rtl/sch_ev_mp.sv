@@ -240,61 +240,70 @@ module sch_ev_mp
   // Colors
   // ===========================================================================
 
-  logic     [BlockPixels-1:0] map_now;
-  logic                       two_now;
-  sch_ycc_t                   second_now;
+  logic two_now;
 
   // Color 1 is the first pixel that differs from color 0 (pixel 0).
-  always_comb begin
-    logic [BlockPixels-1:0] same_first;
-    logic [BlockPixels-1:0] same_second;
-    logic                   found;
-    same_first = '0;
-    found      = 1'b0;
-    second_now = block_now[0];
+  function automatic logic [BlockPixels-1:0] differs_first(sch_blk_t pix);
+    logic [BlockPixels-1:0] differs;
     for (int i = 0; i < BlockPixels; i++) begin
-      same_first[i] = block_now[i] == block_now[0];
-      if (!same_first[i] && !found) begin
-        second_now = block_now[i];
-        found      = 1'b1;
+      differs[i] = pix[i] != pix[0];
+    end
+    return differs;
+  endfunction
+
+  function automatic sch_ycc_t second_of(sch_blk_t pix);
+    logic     [BlockPixels-1:0] differs;
+    sch_ycc_t                   second;
+    differs = differs_first(pix);
+    second  = pix[0];
+    for (int i = BlockPixels - 1; i >= 0; i--) begin
+      if (differs[i]) begin
+        second = pix[i];
       end
     end
+    return second;
+  endfunction
+
+  function automatic logic [BlockPixels-1:0] map_of(sch_blk_t pix);
+    logic     [BlockPixels-1:0] differs;
+    sch_ycc_t                   second;
+    logic     [BlockPixels-1:0] map;
+    differs = differs_first(pix);
+    second  = second_of(pix);
     for (int i = 0; i < BlockPixels; i++) begin
-      same_second[i] = block_now[i] == second_now;
+      map[i] = differs[i] && pix[i] == second;
     end
-    map_now = same_second & ~same_first;
-    two_now = found;
-  end
+    return map;
+  endfunction
+
+  assign two_now = |differs_first(block_now);
 
   // ===========================================================================
   // Output register and hold
   // ===========================================================================
 
-  // The output register offers both scores at once. Its pixels, rate, map and
-  // second color move into the hold once both scores are taken, and wait
+  // The output register offers both scores at once. Its pixels, rate and
+  // two-color flag move into the hold once both scores are taken, and wait
   // there until the decision retires the block, which it does for both
   // candidates in one clock. The codes and reconstructions are formed from
-  // the head of the hold.
+  // the head of the hold, the map and second color included, because those
+  // follow from the pixels.
   typedef struct packed {
-    sch_blk_t               pix;
-    logic [RateW-1:0]       rate;
-    logic [BlockPixels-1:0] map;
-    logic                   two;
-    sch_ycc_t               second;
+    sch_blk_t         pix;
+    logic [RateW-1:0] rate;
+    logic             two;
   } held_t;
 
-  sch_blk_t                   out_pix;
-  sch_tag_t                   out_tag;
-  logic     [        QpW-1:0] out_qp;
-  logic                       out_offered;
-  logic     [      RateW-1:0] out_rate;
-  dist_t                      out_dist;
-  logic     [BlockPixels-1:0] out_map;
-  logic                       out_two;
-  sch_ycc_t                   out_second;
-  logic                       out_valid;
-  logic                       out_ready;
-  held_t                      head;
+  sch_blk_t             out_pix;
+  sch_tag_t             out_tag;
+  logic     [  QpW-1:0] out_qp;
+  logic                 out_offered;
+  logic     [RateW-1:0] out_rate;
+  dist_t                out_dist;
+  logic                 out_two;
+  logic                 out_valid;
+  logic                 out_ready;
+  held_t                head;
 
   assign out_free = out_ready;
 
@@ -314,9 +323,7 @@ module sch_ev_mp
       out_offered <= in_offered;
       out_rate    <= in_rate;
       out_dist    <= dist_total;
-      out_map     <= map_now;
       out_two     <= two_now;
-      out_second  <= second_now;
     end
   end
 
@@ -331,7 +338,7 @@ module sch_ev_mp
       .rst_n      (rst_n),
       .in_valid   (out_valid),
       .in_ready   (out_ready),
-      .in_data    ({out_pix, out_rate, out_map, out_two, out_second}),
+      .in_data    ({out_pix, out_rate, out_two}),
       .score_valid({two.valid, mid.valid}),
       .score_ready({two.ready, mid.ready}),
       .out_data   (head),
@@ -400,16 +407,18 @@ module sch_ev_mp
   function automatic sch_code_t two_code_of(held_t held);
     sch_code_t code_value;
     logic      depth10_held;
+    sch_ycc_t  second;
     depth10_held       = held.rate == RateW'(2);
+    second             = second_of(held.pix);
     code_value         = '0;
     code_value.mode    = ModeTwo;
     code_value.two     = held.two;
-    code_value.map     = held.map;
+    code_value.map     = map_of(held.pix);
     code_value.hdr_len = HdrLenW'(held.two ? TwoHeaderBits : FlatHeaderBits);
     for (int comp = 0; comp < Comps; comp++) begin
       code_value.comp[comp].val[0] = ValW'(to_unsigned(held.pix[0], comp, depth10_held));
       if (held.two) begin
-        code_value.comp[comp].val[1] = ValW'(to_unsigned(held.second, comp, depth10_held));
+        code_value.comp[comp].val[1] = ValW'(to_unsigned(second, comp, depth10_held));
       end
       code_value.comp[comp].len[0] =
           GroupLenW'((held.two ? 2 : 1) * comp_width(comp, depth10_held));
@@ -420,7 +429,7 @@ module sch_ev_mp
   // Code of the output register, seen only by the checker
   sch_code_t two_code_out;
 
-  assign two_code_out   = two_code_of({out_pix, out_rate, out_map, out_two, out_second});
+  assign two_code_out   = two_code_of({out_pix, out_rate, out_two});
 
   assign two.tag        = out_tag;
   assign two.qp         = out_qp;
