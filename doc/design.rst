@@ -1359,7 +1359,9 @@ The decision's checker asserts that ``retire`` comes at offset 4 of every
 launched block on every present candidate and never on an absent one, that
 no ``retire`` comes without a launched block, that ``code`` and ``recon`` are
 unchanged from offset 3 to the retire, and that the retired code of an
-offered candidate has the candidate's mode. The hold stage's checker
+offered candidate has the candidate's mode. It also asserts that W is
+written only into a slot beyond the counted ones and that slots are counted
+in block order. The hold stage's checker
 (``sch_cand_hold_chk``) asserts that the output register keeps its candidate
 until the payload moves, that each score is offered until it is taken and
 only once, that a payload moves only after all its scores are taken, that a

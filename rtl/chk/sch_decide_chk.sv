@@ -40,6 +40,9 @@ module sch_decide_chk
     input logic      [              CostW-1:0] chosen_cost,
     input sch_mode_e                           chosen_mode,
     input logic      [$clog2(OUT_DEPTH+1)-1:0] out_count,
+    input logic      [  $clog2(OUT_DEPTH)-1:0] stage_pointer,
+    input logic      [  $clog2(OUT_DEPTH)-1:0] write_pointer,
+    input logic      [  $clog2(OUT_DEPTH)-1:0] read_pointer,
     input logic                                code_valid,
     input logic                                code_ready,
     input sch_tag_t                            code_tag,
@@ -148,6 +151,23 @@ module sch_decide_chk
   a_queue_room :
   assert property (@(posedge clk) disable iff (!rst_n) at8 |-> 32'(out_count) < OUT_DEPTH)
   else $error("%m: code queue full at a push");
+
+  // Slots from the head, in queue order
+  function automatic int slot_distance(int pointer, int head);
+    return (pointer + OUT_DEPTH - head) % OUT_DEPTH;
+  endfunction
+
+  a_slot_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) at4 |-> slot_distance(
+      int'(stage_pointer), int'(read_pointer)
+  ) >= int'(out_count))
+  else $error("%m: code of W staged into slot %0d, which the coder may read", stage_pointer);
+
+  a_slot_pushed :
+  assert property (@(posedge clk) disable iff (!rst_n) at8 |-> slot_distance(
+      int'(write_pointer), int'(read_pointer)
+  ) == int'(out_count) && write_pointer != stage_pointer)
+  else $error("%m: slot %0d counted out of order", write_pointer);
 
   // Own record of the tags taken per candidate, matched at each launch, and
   // of the offered flags of the launched blocks, matched at each retire
