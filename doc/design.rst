@@ -1162,7 +1162,7 @@ because it takes a block together with the other evaluators and starts it
 only once their candidates are in, up to 12 clocks later. Each non-DPCM
 candidate has two banks of offered flag, cost and distortion, used by
 alternate blocks, its code and reconstruction wait in the evaluator
-(section 11.5), and the code queue holds four blocks. The feedback pulse of a block comes at most 12 clocks after the
+(section 11.5), and the code queue holds three blocks. The feedback pulse of a block comes at most 12 clocks after the
 arrival of its last non-DPCM candidate, unless the block before leaves later
 than eight clocks after that arrival, and then four clocks after the pulse of
 the block before. A full code queue delays the launch.

@@ -9,7 +9,7 @@ module sch_decide
     parameter bit                  SCH_HAS_10BIT = 1'b1,
     parameter bit                  SCH_HAS_BP    = 1'b1,
     parameter logic [NumModes-1:0] CAND_PRESENT  = 5'b11111,
-    parameter int                  OUT_DEPTH     = 4,
+    parameter int                  OUT_DEPTH     = 3,
     parameter int                  MP_DEPTH      = 2
 ) (
     input logic              clk,
