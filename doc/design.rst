@@ -1288,9 +1288,9 @@ Their stages stop only while a finished candidate, or a transform component,
 waits in the last stage for the output register, so a candidate that waits
 in the output register for the retire of the block before costs no clock
 while bubbles pass. The midpoint evaluator keeps its compact output
-register (pixels, rate, two-color flag) and a hold of four
-compact entries, which covers the two queued and the two banked scores of
-each of its candidates. Its midpoint and two-color codes and
+register (pixels, rate, two-color flag) and a hold of three
+compact entries, which together with the output register cover the two
+queued and the two banked scores of each of its candidates. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
 candidates are retired together. The map and second color of the two-color
@@ -1348,9 +1348,10 @@ The cases that bend the schedule behave as follows.
   clock the candidate before is retired, whichever is later.
 * A full code queue delays the launch, and with it the retire, so the
   evaluators stall on full output registers as they did on full banks.
-* The midpoint evaluator's hold has four entries, as many as the scores the
-  decision can hold for it, so a taken score always finds room for its
-  payload.
+* The midpoint evaluator's hold has three entries. With the output register
+  it keeps four payloads, as many as the scores the decision can hold for
+  it, so the payload of a taken score waits at most in the output register,
+  and reaches the hold by offset 1 of its block as stated above.
 * A reset clears the scores, banks, holds and offsets of every unit in the
   same clock. A block launched before the reset is never retired after it,
   and a hold holds nothing after it.
