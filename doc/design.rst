@@ -1340,6 +1340,12 @@ block-prediction and midpoint evaluators gained 1,318, 1,259 and 2,260. The
 midpoint evaluator and the decision synthesized together, where the constant
 fields of the midpoint and two-color codes fall away, went from 20,418 to
 13,470 registers.
+Writing W straight into its code queue slot, cutting the code queue and
+the midpoint hold to three entries and forming the map and second color
+from the held pixels took the decision alone from 9,478 to 7,726 registers
+(``make synth SYNTH_TOP=sch_decide_pnr``) and the midpoint evaluator alone
+from 4,243 to 3,490 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
+slack positive in every run.
 
 The cases that bend the schedule behave as follows.
 
