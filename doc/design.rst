@@ -1288,9 +1288,8 @@ Their stages stop only while a finished candidate, or a transform component,
 waits in the last stage for the output register, so a candidate that waits
 in the output register for the retire of the block before costs no clock
 while bubbles pass. The midpoint evaluator keeps its compact output
-register (pixels, rate, two-color flag) and a hold of three
-compact entries, which together with the output register cover the two
-queued and the two banked scores of each of its candidates. Its midpoint and two-color codes and
+register (pixels, rate, two-color flag) and a hold of two compact
+entries. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
 candidates are retired together. The map and second color of the two-color
@@ -1340,11 +1339,11 @@ block-prediction and midpoint evaluators gained 1,318, 1,259 and 2,260. The
 midpoint evaluator and the decision synthesized together, where the constant
 fields of the midpoint and two-color codes fall away, went from 20,418 to
 13,470 registers.
-Writing W straight into its code queue slot, cutting the code queue and
-the midpoint hold to three entries and forming the map and second color
+Writing W straight into its code queue slot, cutting the code queue to
+three entries and the midpoint hold to two, and forming the map and second color
 from the held pixels took the decision alone from 9,478 to 7,726 registers
 (``make synth SYNTH_TOP=sch_decide_pnr``) and the midpoint evaluator alone
-from 4,243 to 3,490 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
+from 4,243 to 2,972 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
 slack positive in every run.
 
 The cases that bend the schedule behave as follows.
@@ -1354,10 +1353,12 @@ The cases that bend the schedule behave as follows.
   clock the candidate before is retired, whichever is later.
 * A full code queue delays the launch, and with it the retire, so the
   evaluators stall on full output registers as they did on full banks.
-* The midpoint evaluator's hold has three entries. With the output register
-  it keeps four payloads, as many as the scores the decision can hold for
-  it, so the payload of a taken score waits at most in the output register,
-  and reaches the hold by offset 1 of its block as stated above.
+* The midpoint evaluator's hold has two entries, so with the output register
+  it keeps three payloads, one fewer than the scores the decision can hold
+  for it (two queued and two banked). A fourth block then waits in the
+  output register until the oldest is retired, and the evaluator stalls
+  behind it. A launched block still finds room, because only the block
+  before it can be held unretired at its launch.
 * A reset clears the scores, banks, holds and offsets of every unit in the
   same clock. A block launched before the reset is never retired after it,
   and a hold holds nothing after it.

@@ -6,7 +6,7 @@ module sch_ev_mp
   import sch_pkg::*;
 #(
     parameter bit SCH_HAS_10BIT = 1'b1,
-    parameter int HOLD_DEPTH    = 3
+    parameter int HOLD_DEPTH    = 2
 ) (
     input logic           clk,
     input logic           rst_n,
