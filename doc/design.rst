@@ -1294,7 +1294,8 @@ reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
 candidates are retired together. The map and second color of the two-color
 code are not held, because they follow from the pixels, so they are formed
-again at the head of the hold.
+again at the head of the hold. The DPCM result keeps its fixed offsets on
+``sch_loop_if``, unchanged.
 
 The decision keeps no code of its own outside the code queue. Every
 launched block owns a slot of the queue from its launch, because the launch
@@ -1305,7 +1306,6 @@ cost replace them at offset 8 when DPCM wins. The slot is counted at offset
 as it takes it. The k that an adaptive W leaves is formed at offset 4 and
 kept with the reconstruction of W until offset 8, where the ``rec``
 register takes the chosen reconstruction.
-The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
 
 The payload of block N is in its hold from offset 1 at the latest: its score
 is taken no later than the launch clock, and block N - 1 is retired at its
@@ -1339,9 +1339,10 @@ block-prediction and midpoint evaluators gained 1,318, 1,259 and 2,260. The
 midpoint evaluator and the decision synthesized together, where the constant
 fields of the midpoint and two-color codes fall away, went from 20,418 to
 13,470 registers.
+
 Writing W straight into its code queue slot, cutting the code queue to
-three entries and the midpoint hold to two, and forming the map and second color
-from the held pixels took the decision alone from 9,478 to 7,726 registers
+three entries and the midpoint hold to two, and forming the map and second
+color from the held pixels took the decision alone from 9,478 to 7,726 registers
 (``make synth SYNTH_TOP=sch_decide_pnr``) and the midpoint evaluator alone
 from 4,243 to 2,972 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
 slack positive in every run.
