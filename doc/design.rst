@@ -1152,16 +1152,18 @@ Offset  DPCM evaluator                              Decision
         4 and 5                                     column 7 of each, read from the
                                                     evaluators' holds, to the evaluator
 4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
-                                                    the room; code and reconstruction of W
-                                                    copied from its hold; retire pulse to
-                                                    every candidate; candidate banks freed
+                                                    the room; code of W written into the
+                                                    block's code queue slot, its
+                                                    reconstruction and k copied; retire pulse
+                                                    to every candidate; candidate banks freed
 5       Lengths and distortion of the last          None
         columns, hypothesis of the block selected
 6       Result held for the decision                lambda R of DPCM, rules 1 and 2 and cost
                                                     cap of DPCM, fullness for both choices
 7       None                                        DPCM against W, decision registered; QPT
                                                     of both fullness values
-8       None                                        Code queue push, slice contexts written
+8       None                                        DPCM code written over the slot when DPCM
+                                                    wins, slot counted; slice contexts written
 9       None                                        ``rec`` and ``fb`` pulses
 ======  ==========================================  ==========================================
 
@@ -1171,7 +1173,7 @@ because it takes a block together with the other evaluators and starts it
 only once their candidates are in, up to 12 clocks later. Each non-DPCM
 candidate has two banks of offered flag, cost and distortion, used by
 alternate blocks, its code and reconstruction wait in the evaluator
-(section 11.5), and the code queue holds four blocks. The feedback pulse of a block comes at most 12 clocks after the
+(section 11.5), and the code queue holds three blocks. The feedback pulse of a block comes at most 12 clocks after the
 arrival of its last non-DPCM candidate, unless the block before leaves later
 than eight clocks after that arrival, and then four clocks after the pulse of
 the block before. A full code queue delays the launch.
@@ -1297,14 +1299,24 @@ Their stages stop only while a finished candidate, or a transform component,
 waits in the last stage for the output register, so a candidate that waits
 in the output register for the retire of the block before costs no clock
 while bubbles pass. The midpoint evaluator keeps its compact output
-register (pixels, rate, flat flag, map and second color) and a hold of four
-compact entries, which covers the two queued and the two banked scores of
-each of its candidates. Its midpoint and two-color codes and
+register (pixels, rate, two-color flag) and a hold of two compact
+entries. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
-candidates are retired together. The decision's own payload copies are
-then only W from offset 4 to 8, the code queue and the ``rec`` register.
-The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
+candidates are retired together. The map and second color of the two-color
+code are not held, because they follow from the pixels, so they are formed
+again at the head of the hold. The DPCM result keeps its fixed offsets on
+``sch_loop_if``, unchanged.
+
+The decision keeps no code of its own outside the code queue. Every
+launched block owns a slot of the queue from its launch, because the launch
+waits for room for every block in flight. The code, tag, QP and cost of W
+are written into the block's slot at offset 4, and the DPCM code, QP and
+cost replace them at offset 8 when DPCM wins. The slot is counted at offset
+8, and only counted slots are shown to the coder, which registers the head
+as it takes it. The k that an adaptive W leaves is formed at offset 4 and
+kept with the reconstruction of W until offset 8, where the ``rec``
+register takes the chosen reconstruction.
 
 The payload of block N is in its hold from offset 1 at the latest: its score
 is taken no later than the launch clock, and block N - 1 is retired at its
@@ -1339,6 +1351,13 @@ midpoint evaluator and the decision synthesized together, where the constant
 fields of the midpoint and two-color codes fall away, went from 20,418 to
 13,470 registers.
 
+Writing W straight into its code queue slot, cutting the code queue to
+three entries and the midpoint hold to two, and forming the map and second
+color from the held pixels took the decision alone from 9,478 to 7,726 registers
+(``make synth SYNTH_TOP=sch_decide_pnr``) and the midpoint evaluator alone
+from 4,243 to 2,972 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
+slack positive in every run.
+
 The cases that bend the schedule behave as follows.
 
 * A late candidate or one out of step with the others only delays the launch,
@@ -1346,9 +1365,12 @@ The cases that bend the schedule behave as follows.
   clock the candidate before is retired, whichever is later.
 * A full code queue delays the launch, and with it the retire, so the
   evaluators stall on full output registers as they did on full banks.
-* The midpoint evaluator's hold has four entries, as many as the scores the
-  decision can hold for it, so a taken score always finds room for its
-  payload.
+* The midpoint evaluator's hold has two entries, so with the output register
+  it keeps three payloads, one fewer than the scores the decision can hold
+  for it (two queued and two banked). A fourth block then waits in the
+  output register until the oldest is retired, and the evaluator stalls
+  behind it. A launched block still finds room, because only the block
+  before it can be held unretired at its launch.
 * A reset clears the scores, banks, holds and offsets of every unit in the
   same clock. A block launched before the reset is never retired after it,
   and a hold holds nothing after it.
@@ -1357,7 +1379,9 @@ The decision's checker asserts that ``retire`` comes at offset 4 of every
 launched block on every present candidate and never on an absent one, that
 no ``retire`` comes without a launched block, that ``code`` and ``recon`` are
 unchanged from offset 3 to the retire, and that the retired code of an
-offered candidate has the candidate's mode. The hold stage's checker
+offered candidate has the candidate's mode. It also asserts that W is
+written only into a slot beyond the counted ones and that slots are counted
+in block order. The hold stage's checker
 (``sch_cand_hold_chk``) asserts that the output register keeps its candidate
 until the payload moves, that each score is offered until it is taken and
 only once, that a payload moves only after all its scores are taken, that a
