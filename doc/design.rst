@@ -245,8 +245,11 @@ column's segment runs and is stored in the SRAM in between (section 7.2).
 Every RAM is an instance of ``sch_ram_sp``. The wrapper keeps arrays of up to
 4096 bits in flops. Larger ones are tiled from 256x48 macros when they have at
 most 256 words of at most 48 bits, from 1024x64 macros when they fill an even
-number of 512-word rows, and from 512x64 macros otherwise. The instances are
-listed in the following table.
+number of 512-word rows, and from 512x64 macros otherwise. Read data changes
+only with a read and holds through write and idle clocks, because the wrapper
+drives the macros' read enable low in a write clock, where the macro would
+otherwise pass the written word through (``make run-ram_tiled``). The
+instances are listed in the following table.
 
 =================  ==============  =============  ==============================
 Store              Unit            Words x width  Macros
@@ -1149,16 +1152,18 @@ Offset  DPCM evaluator                              Decision
         4 and 5                                     column 7 of each, read from the
                                                     evaluators' holds, to the evaluator
 4       Line 1, columns 6 and 7                     Choice of the block before selects W, U and
-                                                    the room; code and reconstruction of W
-                                                    copied from its hold; retire pulse to
-                                                    every candidate; candidate banks freed
+                                                    the room; code of W written into the
+                                                    block's code queue slot, its
+                                                    reconstruction and k copied; retire pulse
+                                                    to every candidate; candidate banks freed
 5       Lengths and distortion of the last          None
         columns, hypothesis of the block selected
 6       Result held for the decision                lambda R of DPCM, rules 1 and 2 and cost
                                                     cap of DPCM, fullness for both choices
 7       None                                        DPCM against W, decision registered; QPT
                                                     of both fullness values
-8       None                                        Code queue push, slice contexts written
+8       None                                        DPCM code written over the slot when DPCM
+                                                    wins, slot counted; slice contexts written
 9       None                                        ``rec`` and ``fb`` pulses
 ======  ==========================================  ==========================================
 
@@ -1168,7 +1173,7 @@ because it takes a block together with the other evaluators and starts it
 only once their candidates are in, up to 12 clocks later. Each non-DPCM
 candidate has two banks of offered flag, cost and distortion, used by
 alternate blocks, its code and reconstruction wait in the evaluator
-(section 11.5), and the code queue holds four blocks. The feedback pulse of a block comes at most 12 clocks after the
+(section 11.5), and the code queue holds three blocks. The feedback pulse of a block comes at most 12 clocks after the
 arrival of its last non-DPCM candidate, unless the block before leaves later
 than eight clocks after that arrival, and then four clocks after the pulse of
 the block before. A full code queue delays the launch.
@@ -1294,14 +1299,24 @@ Their stages stop only while a finished candidate, or a transform component,
 waits in the last stage for the output register, so a candidate that waits
 in the output register for the retire of the block before costs no clock
 while bubbles pass. The midpoint evaluator keeps its compact output
-register (pixels, rate, flat flag, map and second color) and a hold of four
-compact entries, which covers the two queued and the two banked scores of
-each of its candidates. Its midpoint and two-color codes and
+register (pixels, rate, two-color flag) and a hold of two compact
+entries. Its midpoint and two-color codes and
 reconstructions are formed from the head of the hold, as they were from the
 output register. Its payload moves when both scores are taken, and both
-candidates are retired together. The decision's own payload copies are
-then only W from offset 4 to 8, the code queue and the ``rec`` register.
-The DPCM result keeps its fixed offsets on ``sch_loop_if``, unchanged.
+candidates are retired together. The map and second color of the two-color
+code are not held, because they follow from the pixels, so they are formed
+again at the head of the hold. The DPCM result keeps its fixed offsets on
+``sch_loop_if``, unchanged.
+
+The decision keeps no code of its own outside the code queue. Every
+launched block owns a slot of the queue from its launch, because the launch
+waits for room for every block in flight. The code, tag, QP and cost of W
+are written into the block's slot at offset 4, and the DPCM code, QP and
+cost replace them at offset 8 when DPCM wins. The slot is counted at offset
+8, and only counted slots are shown to the coder, which registers the head
+as it takes it. The k that an adaptive W leaves is formed at offset 4 and
+kept with the reconstruction of W until offset 8, where the ``rec``
+register takes the chosen reconstruction.
 
 The payload of block N is in its hold from offset 1 at the latest: its score
 is taken no later than the launch clock, and block N - 1 is retired at its
@@ -1336,6 +1351,13 @@ midpoint evaluator and the decision synthesized together, where the constant
 fields of the midpoint and two-color codes fall away, went from 20,418 to
 13,470 registers.
 
+Writing W straight into its code queue slot, cutting the code queue to
+three entries and the midpoint hold to two, and forming the map and second
+color from the held pixels took the decision alone from 9,478 to 7,726 registers
+(``make synth SYNTH_TOP=sch_decide_pnr``) and the midpoint evaluator alone
+from 4,243 to 2,972 (``make synth SYNTH_TOP=sch_ev_mp_pnr``), with the
+slack positive in every run.
+
 The cases that bend the schedule behave as follows.
 
 * A late candidate or one out of step with the others only delays the launch,
@@ -1343,9 +1365,12 @@ The cases that bend the schedule behave as follows.
   clock the candidate before is retired, whichever is later.
 * A full code queue delays the launch, and with it the retire, so the
   evaluators stall on full output registers as they did on full banks.
-* The midpoint evaluator's hold has four entries, as many as the scores the
-  decision can hold for it, so a taken score always finds room for its
-  payload.
+* The midpoint evaluator's hold has two entries, so with the output register
+  it keeps three payloads, one fewer than the scores the decision can hold
+  for it (two queued and two banked). A fourth block then waits in the
+  output register until the oldest is retired, and the evaluator stalls
+  behind it. A launched block still finds room, because only the block
+  before it can be held unretired at its launch.
 * A reset clears the scores, banks, holds and offsets of every unit in the
   same clock. A block launched before the reset is never retired after it,
   and a hold holds nothing after it.
@@ -1354,7 +1379,9 @@ The decision's checker asserts that ``retire`` comes at offset 4 of every
 launched block on every present candidate and never on an absent one, that
 no ``retire`` comes without a launched block, that ``code`` and ``recon`` are
 unchanged from offset 3 to the retire, and that the retired code of an
-offered candidate has the candidate's mode. The hold stage's checker
+offered candidate has the candidate's mode. It also asserts that W is
+written only into a slot beyond the counted ones and that slots are counted
+in block order. The hold stage's checker
 (``sch_cand_hold_chk``) asserts that the output register keeps its candidate
 until the payload moves, that each score is offered until it is taken and
 only once, that a payload moves only after all its scores are taken, that a
@@ -1636,6 +1663,51 @@ margins apart. The flat run of ``make synth`` with this evaluator has
 1,052,282 cells and 120,038 registers, 11,102 of them in the evaluator, and
 meets 12.5 ns by 0.01 ns. Its latest path lies inside the DPCM evaluator,
 and no block-prediction path is among the paths it reports.
+
+The DPCM and transform evaluators were later cut down to the storage their
+schedules need. In the DPCM evaluator, line 1 reads its sources from the
+working copy in place, because the next block reloads that copy no earlier
+than the clock that reads the last two columns. Residuals are held one bit
+and mapped levels two bits narrower than their generic types, and the upper
+left sample and the held left neighbours in pixel form. The step results
+keep their full width, because a sign bit copied into the top bits would add
+load to the left-neighbour select of the loop. Line 1 and the code take k
+from line 0 before the next block reloads it, and the cost is summed from
+the group lengths at offset 5. The hypothesis of the result is picked by a
+register loaded at offset 4, where the decision of the block before is
+already the latest one, which takes that fanout off the loop path. The
+transform evaluator forms the two half predictions of a block as the block
+enters, so its skid and input registers carry two pixels in place of eight
+of the line above. It reads k from the block's slot in the last stage, keeps
+three slots, as many blocks as lie between its input and output registers,
+and holds the reconstruction error one bit narrower. The checkers assert
+that no narrowed value loses a bit.
+
+Keeping a started block at the head of the DPCM evaluator's queue until
+offset 2, so that its steps read it in place, would have saved about 600
+more registers. It takes an entry from the waiting blocks, however, and the
+loop then missed its full rate (``make run-loop_rate``), so the queue still
+lets a block go at its launch.
+
+Each evaluator was built alone through its flat-port wrapper with ``make
+synth``, at 12.5 ns and with the period of a copy of the constraints set to
+11.8 ns, before and after these changes. The results are given in the
+following table, with slack in ns by the layout estimate.
+
+============  ======  =======  =========  ===========  ===========
+Unit          RTL     Cells    Registers  Slack 12.5   Slack 11.8
+============  ======  =======  =========  ===========  ===========
+sch_ev_dpcm   Before  104,184  9,792      +0.09        -0.32
+sch_ev_dpcm   After   99,821   9,357      +0.05        -0.31
+sch_ev_xform  Before  79,400   11,247     +0.11        +0.29
+sch_ev_xform  After   75,765   10,565     +0.03        +0.26
+============  ======  =======  =========  ===========  ===========
+
+The latest DPCM path runs from ``last_dpcm`` or the depth flag into the step
+registers of the loop in every run but the one after the changes at
+12.5 ns, where it ends in the distortion sum. The latest transform path runs
+from ``s5_lifted`` into ``s6_inverse`` in every run, and these changes do not
+touch it.
 
 12.3 Gate-Level Runs of the Whole Design
 ----------------------------------------

@@ -439,6 +439,27 @@ throughput_1912_cap      1920x1080, 1912x2 slices beside an 8-pixel slice at  I 
 throughput_64_cap        1920x1080, 64x4 slices at 10 bpp, the same image     I 3.1,
                          and checks, once from unknown values                 I 3.3,
                                                                               F 6.2
+throughput_1912_co       1920x1080, 1912x2 slices beside an 8-pixel slice at  I 3.1, W1
+                         10 bpp, ``conoise10`` with full-range Co noise
+                         beside flat Y and Cg in blocks 0 to 36 and 200 to
+                         238 of every block row, flat elsewhere. Co must
+                         take two thirds of every wide slice's budget in
+                         the model, then four pixels per clock in both
+                         directions
+throughput_narrow        64x1080 frames of one slice column, 64x6 at 8 bpp    I 3.1, N2
+                         and 64x4 at 10 bpp, four pixels per clock in both
+                         directions
+odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
+                         in a read line of one beat, in rows of two and
+                         three slices and beside an 8-pixel slice,
+                         ``budgetnoise8`` and ``mixed`` at QP_INIT 8, then
+                         every frame with slices of random bytes decoded
+                         against the model, PARSE_OVERRUN raised at least
+                         once
+no_fill                  1920x96, 64x6 slices at 8 bpp, ``budgetnoise8`` at   F 5.2, W2
+                         QP_INIT 8, at least one slice whose next slot at
+                         slice end is 62 or more in the model, so no zero
+                         beat is left in its region
 =======================  ===================================================  ============
 
 The builds without 10-bit samples and without block prediction also run
@@ -465,15 +486,10 @@ one-slice partial update in mid-frame           partial, no10_partial,
 ==============================================  ===============================
 
 Tests that fail for a known reason are listed as known issues with that
-reason and do not fail ``make test``. These are ``full_mask``,
-``decode_full`` and ``bp_unsupported`` until the encoder and decoder handle
-every mode, ``dec_reset_left`` and ``corrupt_any``, whose memory holds blocks
-of every mode, ``wide_slice`` until a slice wider than the frame is refused,
-and ``throughput_1912`` and ``throughput_72``, which measure less than four
-pixels per clock.
-On the current design ``corrupt_wide`` fails, because the decoder rebuilds a
-block from the low 14 bits of a wider level, and ``throughput_1912_cap``
-fails, because the encoder holds its input for 22 clocks of the frame.
+reason in ``dv/known_issues.txt`` and do not fail ``make test``. On the
+current design these are ``throughput_1912_co`` and its random-start
+variant, in which the encoder holds its input for 9,770 clocks of the frame
+(Design Review Record, section 6, finding W1).
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
@@ -812,7 +828,8 @@ clock is a reset, and a reset may be applied again at any clock. The memory
 may stall any channel for any time, and is assumed to send a write response
 only for a burst whose last beat it has taken, and read data only while a
 read burst is open. The frame geometry is free and may change at any clock,
-but for the address check of section 6.2.
+but for the address check of section 6.2 and the slice size of the zero
+queue.
 
 Order is checked with one tracked entry. A free input selects any push, and a
 shadow counter holds the number of entries ahead of the tracked one, which
@@ -825,8 +842,12 @@ it.
 
 The zero queue of the mux (``sch_mux_zero``) is proven in the same way, with
 the tracked entry followed from the queue through the chunker. Its input is
-assumed to hold no entry of the unused kind and no fill of zero beats, and a
-concurrent assertion checks that the mux keeps to this.
+assumed to hold no entry of the unused kind and no fill that starts at or
+past the slice size, and a concurrent assertion checks that the mux keeps to
+this. The chunker takes the beats of a fill from the slice size, so the slice
+size is assumed to change only while the queue is idle. The mux takes it from
+the encoder shadows, which load only at an SOF taken while no encode runs
+(design description, section 6), and the queue is empty by then.
 
 The memory agent has no size parameters, so it is proven with its eight
 outstanding bursts per direction and four open slice rows. The proofs of the
@@ -844,11 +865,21 @@ helper invariant is asserted and proven like any other.
 ``make formal`` runs every proof and fails on a failed or undecided proof, or
 one whose tool did not run. The proofs are listed in the following table, with
 the make target of each. The FIFO is proven by PDR at the depths up to 8 and
-by k-induction of depth 4 at depth 32, the depth of the mux's zero queue,
-where PDR had not finished after four minutes. For the induction the FIFO
-harness adds helper invariants that place the tracked entry in the FIFO's
-body. The depths cover those of every FIFO in the design (2, 3, 4, 8 and 32).
-The zero queue is proven by PDR and the agent by k-induction of depth 6.
+by k-induction of depth 4 at depth 32, where PDR had not finished after four
+minutes. For the induction the FIFO harness adds helper invariants that place
+the tracked entry in the FIFO's body. The depths cover those of every FIFO in
+the design (2, 3, 4, 8 and 32). The agent is proven by k-induction of depth 6.
+
+The zero queue is proven by k-induction of depth 4 at DEPTH 2, 4 and 64, the
+deepest queue that the RAM wrapper keeps in flops. Its harness reads the RAM
+array as flops and adds helper invariants that place the tracked entry in the
+head register or in its RAM word, and that tie a fill's next beat and beats
+left to the slice size. The fill end property is proven that way, in 12
+seconds at DEPTH 64 (``make formal-sch_mux_zero.depth64``). With PDR, the
+same property at DEPTH 2 (``make formal-sch_mux_zero.depth2``) was still
+undecided after six minutes, because PDR has to learn the 19-bit sum and
+compare as clauses.
+
 Every proof is unbounded but one. The burst addresses of the agent are
 checked by bounded model checking to a depth of 12 clocks, on a frame of
 eight slices of under 64 beats with the configuration held, because the
@@ -895,15 +926,18 @@ command holds
 a zero fill sent with two write slots free     agent         fixed             smtbmc      unbounded   ``formal-sch_fm_agent``
 never waits for a slot, assuming the source                                    yices                   ``.zero_credit``
 sends fills only then
-each zero queue entry is offered as soon as    zero queue    DEPTH 2 and 4     abc pdr     unbounded   ``formal-sch_mux_zero``
-it leaves the queue, as commands of the                                                                ``.depth2``, ``.depth4``
-entry's kind, slice and row that cover its
+each zero queue entry is offered as soon as    zero queue    DEPTH 2, 4        smtbmc      unbounded   ``formal-sch_mux_zero``
+it leaves the queue, as commands of the                      and 64            yices                   ``.depth2``, ``.depth4``,
+entry's kind, slice and row that cover its                                                             ``.depth64``
 beats in 16-beat steps, and nothing of it is
 offered after its last command
+the last command of a zero fill ends at the    zero queue    as above          as above    unbounded   as above
+slice region end, assuming the slice size
+holds while the queue is not idle
 =============================================  ============  ================  ==========  ==========  ==========================
 
 Every proof of the table passed in the last run of ``make formal``, which
-took about four minutes with four jobs on a loaded machine.
+took 16 minutes with two jobs on a heavily loaded machine.
 
 6.3 Assertions in Simulation
 ----------------------------
@@ -945,8 +979,9 @@ agent burst addresses               ``sch_fm_agent_order_chk``: ``a_cmd_inside``
                                     ``a_first_address``, ``a_second_address``,
                                     ``a_lengths``, ``a_slice_range``
 zero queue                          ``sch_mux_zero_order_chk``: ``a_tracked_inside``,
-                                    ``a_offered``, ``a_command``, ``a_no_repeat``,
-                                    and ``a_entry_legal`` for the assumption
+                                    ``a_offered``, ``a_command``, ``a_fill_end``,
+                                    ``a_no_repeat``, and ``a_entry_legal`` and
+                                    ``a_slice_held`` for the assumptions
 ==================================  =====================================================
 
 6.4 Limits
@@ -964,8 +999,11 @@ The proofs have the following limits.
 * The slice-row rule is proven as exclusive ownership of the rows inside
   the agent. That every decoded frame shows each slice row wholly old or
   wholly new is left to the top-level tests (section 1.6).
-* The balance FIFOs of the mux are ``sch_fifo`` instances of depth 4 and
-  are covered by the FIFO proof alone. The slot model of the mux and the
-  read windows of the parser have no proof.
-* The zero queue is proven at depths 2 and 4, not at its depth of 32 in the
-  design, whose FIFO is proven on its own at that depth.
+* The word queues of the mux are written inline in ``sch_mux`` and have no
+  proof. A model in ``sch_mux_chk`` checks them in every simulation. The
+  slot model of the mux and the read windows of the parser have no proof.
+* The zero queue is proven at depths 2, 4 and 64, not at its depth of 256 in
+  the design, where the RAM wrapper places an SRAM macro that the proof has
+  no model of. Its assumption that the slice size holds while the queue is
+  not idle is asserted in simulation by ``a_slice_held`` of
+  ``sch_mux_zero_order_chk``.
