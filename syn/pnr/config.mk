@@ -47,6 +47,7 @@ PNR_UTILIZATION_sch_decide  = 13
 PNR_UTILIZATION_sch_enc_nbr = 14
 PNR_PIN_TRACKS_sch_decide   = 2
 PNR_PIN_TRACKS_sch_enc_nbr  = 2
+PNR_PIN_TRACKS_sch_ev_bp    = 2
 PNR_PIN_TRACKS_sch_ev_dpcm  = 2
 
 export CORE_UTILIZATION ?= $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
