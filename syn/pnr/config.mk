@@ -61,8 +61,11 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # The kit needs 0.2 ns of hold margin. A unit whose routing cannot close with
 # it gets the largest margin that closes. In the decision unit, hold cells on
 # the shared end of its loop paths cost setup slack after routing, so its
-# repair keeps more setup margin.
+# repair keeps more setup margin. Its hold slack also fell by 0.27 ns from the
+# repair to the routed layout, at inputs whose registers sit at the end of a
+# deep clock tree, so its repair keeps more hold margin too.
 PNR_SETUP_MARGIN_sch_decide = 0.20
+PNR_HOLD_MARGIN_sch_decide  = 0.40
 
 export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.20)
 export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0.05)
