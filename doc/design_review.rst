@@ -369,7 +369,14 @@ figures of the design description and were not simulated.
        clock. The sixteen step entries before the change held 16 steps, so
        neither depth was set from this wait.
      - serious
-     - open
+     - open. A simulation of ``throughput_1912_co`` confirms the cause. Each
+       wide slice ends with about 25 beats in its bank, the 8-pixel segment
+       waits about 25 clocks to close, and every held step is refused by the
+       Co word queue. The step FIFOs gave 3.91386 pixels per clock. Deeper
+       word queues alone do not suffice, as 36 and 48 items in a trial build
+       gave 3.95704 and 3.98441. The next segment must be able to start while
+       the flush runs, in a third bank or in the free lines of the flushing
+       bank.
      - ``throughput_1912_co``, which measures 3.92601 pixels per clock in the
        encoder and is listed as a known issue
    * - W2
