@@ -375,8 +375,14 @@ figures of the design description and were not simulated.
        Co word queue. The step FIFOs gave 3.91386 pixels per clock. Deeper
        word queues alone do not suffice, as 36 and 48 items in a trial build
        gave 3.95704 and 3.98441. The next segment must be able to start while
-       the flush runs, in a third bank or in the free lines of the flushing
-       bank.
+       the flush runs. A third bank of ten lines, with each bank keeping the
+       end of its own segment and the banks flushing in turn, gave 4.00000 in
+       a trial build, which also passed the mux unit tests and the top-level
+       throughput, rate, partial and reset tests, but it adds about 4,100
+       flops. With it the Co queue still needs 24 items (16 gave 3.99204),
+       and the windows ten lines (nine and eight gave 3.99378 and 3.96898).
+       Starting the next segment in the lines that the flush frees would
+       cost few flops but needs a second head in each window.
      - ``throughput_1912_co``, which measures 3.92601 pixels per clock in the
        encoder and is listed as a known issue
    * - W2
