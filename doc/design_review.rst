@@ -369,7 +369,20 @@ figures of the design description and were not simulated.
        clock. The sixteen step entries before the change held 16 steps, so
        neither depth was set from this wait.
      - serious
-     - open
+     - open. A simulation of ``throughput_1912_co`` confirms the cause. Each
+       wide slice ends with about 25 beats in its bank, the 8-pixel segment
+       waits about 25 clocks to close, and every held step is refused by the
+       Co word queue. The step FIFOs gave 3.91386 pixels per clock. Deeper
+       word queues alone do not suffice, as 36 and 48 items in a trial build
+       gave 3.95704 and 3.98441. The next segment must be able to start while
+       the flush runs. A third bank of ten lines, with each bank keeping the
+       end of its own segment and the banks flushing in turn, gave 4.00000 in
+       a trial build, which also passed the mux unit tests and the top-level
+       throughput, rate, partial and reset tests, but it adds about 4,100
+       flops. With it the Co queue still needs 24 items (16 gave 3.99204),
+       and the windows ten lines (nine and eight gave 3.99378 and 3.96898).
+       Starting the next segment in the lines that the flush frees would
+       cost few flops but needs a second head in each window.
      - ``throughput_1912_co``, which measures 3.92601 pixels per clock in the
        encoder and is listed as a known issue
    * - W2
