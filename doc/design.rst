@@ -1392,58 +1392,67 @@ its retire.
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 1,058,752 cells, of them 126,566 registers, and
-19.41 mm² with 28 SRAM macros, and it meets 12.5 ns with 0.20 ns to spare by
-the layout estimate. The latest path is the parser demux's step loop, from
-its running context back into itself (section 8.3), which a register cannot
-break without a clock per step. Paths that missed the clock in earlier runs
-were rebuilt. The line 1 step of the reconstruction's DPCM wavefront missed
-by 0.35 ns until its samples were rebuilt from thresholds (section 8.5). The
-DPCM evaluator's stage select missed by 0.28 to 0.48 ns until it was copied
-per hypothesis and component, and its segment start flag missed by 0.44 ns
-until it was copied the same way. The block-prediction evaluator missed by
-0.41 ns from ``best_key`` to ``q1_level`` until that path got a stage of its
-own (section 12.2), and the parser's context store took its segment-end
-write one clock late to move the context out of the bank's path.
+synth``. Built flat it has 994,938 cells, of them 99,354 registers, and
+17.25 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.02 ns to spare by
+the layout estimate. The latest path runs from the decision's ``last_dpcm``
+into a line 1 step register of the DPCM evaluator (section 11.4). Paths that
+missed the clock in earlier runs were rebuilt. The line 1 step of the
+reconstruction's DPCM wavefront missed by 0.35 ns until its samples were
+rebuilt from thresholds (section 8.5). The DPCM evaluator's stage select
+missed by 0.28 to 0.48 ns until it was copied per hypothesis and component,
+and its segment start flag missed by 0.44 ns until it was copied the same
+way. The block-prediction evaluator missed by 0.41 ns from ``best_key`` to
+``q1_level`` until that path got a stage of its own (section 12.2).
 Synthesis stops working on a path once it meets the clock, so these figures
 say little about the margin of a path. Runs of nearly the same RTL gave
-between +0.01 and +0.20 ns.
+between +0.01 and +0.25 ns.
+
+The storage of the design was then cut where state was held twice or was
+wider than its use: the line pair above in four macros instead of eight
+(section 5.1), the mux word queues and the zero queue in SRAM (section 7),
+the parser's segment-end context and the reconstruction stages (section 8),
+the candidate hand-off (section 11.5), and the evaluators (section 12.2).
+Before these cuts the flat build had 1,058,752 cells, 126,566 registers and
+19.41 mm² with 28 SRAM macros, and met 12.5 ns by 0.20 ns. The aim was at
+most 100,000 registers, which the flat build now meets.
 
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
-across the borders. That run has 1,072,478 cells in all, 833 of them at the
-top, and meets 12.5 ns by 0.25 ns, with its latest path from the row above
-of the reconstruction into its block stage.
+across the borders. The run after the cuts has 1,004,747 cells in all and
+meets 12.5 ns by 0.11 ns. The run before them had 1,072,478 cells and met by
+0.25 ns. Area is in mm², and the macros are counted in the area.
 
-==============  =========  ==========  ==========  ======
-Unit            Cells      Registers   Area (mm²)  Macros
-==============  =========  ==========  ==========  ======
-sch_regs        17,520     3,259       0.29        0
-sch_ingest      19,608     3,876       0.94        4
-sch_enc_nbr     41,601     6,984       1.92        9
-sch_ev_mp       15,281     1,959       0.22        0
-sch_ev_xform    71,768     9,080       1.03        0
-sch_ev_bp       171,167    17,641      2.31        0
-sch_ev_dpcm     106,982    9,277       1.37        0
-sch_decide      83,318     17,252      1.44        0
-sch_ent_enc     12,906     1,621       0.18        0
-sch_mux         199,469    26,303      3.13        1
-sch_fm_agent    9,694      1,633       0.15        0
-sch_dec_parse   147,135    14,974      2.75        6
-sch_dec_recon   167,649    11,594      2.64        4
-sch_dec_out     7,547      1,482       1.18        4
-Total           1,071,645  126,935     19.54       28
-==============  =========  ==========  ==========  ======
+==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
+Unit            Cells       Cells       Registers   Registers   Area     Area     Macros   Macros
+                before      after       before      after       before   after    before   after
+==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
+sch_regs        17,520      17,414      3,259       3,259       0.29     0.29     0        0
+sch_ingest      19,608      19,756      3,876       3,876       0.94     0.94     4        4
+sch_enc_nbr     41,601      37,431      6,984       6,165       1.92     1.26     9        5
+sch_ev_mp       15,281      19,727      1,959       2,948       0.22     0.30     0        0
+sch_ev_xform    71,768      73,413      9,080       9,754       1.03     1.07     0        0
+sch_ev_bp       171,167     167,962     17,641      12,267      2.31     2.07     0        0
+sch_ev_dpcm     106,982     103,110     9,277       8,842       1.37     1.32     0        0
+sch_decide      83,318      47,857      17,252      6,782       1.44     0.72     0        0
+sch_ent_enc     12,906      12,874      1,621       1,621       0.18     0.18     0        0
+sch_mux         199,469     178,817     26,303      17,686      3.13     2.67     1        2
+sch_fm_agent    9,694       9,739       1,633       1,633       0.15     0.15     0        0
+sch_dec_parse   147,135     145,228     14,974      13,626      2.75     2.68     6        6
+sch_dec_recon   167,649     162,901     11,594      9,467       2.64     2.50     4        4
+sch_dec_out     7,547       7,514       1,482       1,482       1.18     1.18     4        4
+Total           1,071,645   1,003,743   126,935     99,408      19.54    17.33    28       25
+==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 
-The block-prediction evaluator holds two copies of its 40-column search
-window, a skid register and a stage that registers the residual against the
-chosen offset (section 12.2), and the decision two banks of every
-candidate. The mux holds four balance FIFOs of sixteen entries (section 7.3)
-and two banks of a ten-line window (section 7.4). The parser keeps its demux
-contexts in one 512x64 SRAM (section 8.3) and its fetch context, which is
-read five columns a clock, in flops. The reconstruction carries the top two
-bits of every level beside its 14-bit value (section 8.4).
+The midpoint, transform and block-prediction evaluators grew by the holds
+that now keep their candidates' code and reconstruction until the decision
+retires them, and the decision lost its banks of every candidate's payload
+(section 11.5). The mux holds per-substream word queues of 24 and 8 words
+(section 7.3) and two banks of a ten-line window (section 7.4), and its
+stores are listed in section 7.9. The parser keeps its demux contexts in one
+512x64 SRAM (section 8.3) and its fetch context, which is read five columns
+a clock, in flops. The stores of the parser and reconstruction are listed in
+section 8.9.
 
 12.1 Layout of the Units
 ------------------------
