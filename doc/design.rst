@@ -1740,9 +1740,12 @@ check that the ten control outputs are known: ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
 A run with any of them unknown fails and ends there.
 
-The results on the flat netlist of the current RTL (``make synth``,
-1,058,752 cells, 126,566 registers and 28 SRAM macros) are listed in the
-following table (``make pnr-gls-top-<test>``).
+The results on the flat netlist of the RTL before the storage cuts of
+section 12 (``make synth``, 1,058,752 cells, 126,566 registers and 28 SRAM
+macros) are listed in the following table (``make pnr-gls-top-<test>``).
+Both runs passed again, with the same control outputs after reset, on the
+flat netlist of the RTL after the cuts (994,938 cells, 99,354 registers and
+25 SRAM macros).
 
 ======  =====  ==============================  ======  ======
 Test    Reset  Control outputs after reset     Clocks  Result
