@@ -460,12 +460,12 @@ no_fill                  1920x96, 64x6 slices at 8 bpp, ``budgetnoise8`` at   F 
                          QP_INIT 8, at least one slice whose next slot at
                          slice end is 62 or more in the model, so no zero
                          beat is left in its region
-gls_frame                128x12 at 10 bpp, four 64x6 slices of               R (gate
-                         ``gradients10`` at QP_INIT 0, which the model codes  level)
-                         with every mode, encoded and decoded. The same
-                         scenario runs on the netlist of ``make synth`` in
-                         ``make pnr-gls-top`` (design description, section
-                         12.3)
+gls_frame                128x12 at 10 bpp, four 64x6 slices of                gate level
+                         ``gradients10`` at QP_INIT 0, which the model
+                         codes with every mode, encoded and decoded. The
+                         same scenario runs on the netlist of ``make
+                         synth`` in ``make pnr-gls-top`` (design
+                         description, section 12.3)
 =======================  ===================================================  ============
 
 The builds without 10-bit samples and without block prediction also run
