@@ -63,9 +63,10 @@ export PLACE_PINS_ARGS   = -min_distance $(or $(PNR_PIN_TRACKS_$(PNR_UNIT)),1) -
 # the shared end of its loop paths cost setup slack after routing, so its
 # repair keeps more setup margin. Its hold slack also fell by 0.27 ns from the
 # repair to the routed layout, at inputs whose registers sit at the end of a
-# deep clock tree, so its repair keeps more hold margin too.
+# deep clock tree, so its repair keeps more hold margin too. A margin of 0.4 ns
+# cost it 0.14 ns of setup slack.
 PNR_SETUP_MARGIN_sch_decide = 0.20
-PNR_HOLD_MARGIN_sch_decide  = 0.40
+PNR_HOLD_MARGIN_sch_decide  = 0.30
 
 export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0.20)
 export SETUP_SLACK_MARGIN = $(or $(PNR_SETUP_MARGIN_$(PNR_UNIT)),0.05)
