@@ -1477,7 +1477,7 @@ results below), and the value lies below the smallest of these, 0.21 ns in
 ``sch_fm_agent`` (0.19 ns in an earlier run of the same unit). The SRAM
 macros are left out of that figure, because their read data leaves them more
 than 2 ns after their clock. The clock reaches the flip-flops of the larger
-units later (0.69 ns in ``sch_mux``), so for them the value is conservative,
+units later (0.96 ns in ``sch_enc_nbr``), so for them the value is conservative,
 but one value holds for every unit whether or not the clock tree of the chip
 balances them. A unit whose earliest flip-flop clock lies below the minimum
 input delay fails its check. With a minimum input delay of 0, as before, hold
@@ -1488,33 +1488,43 @@ The repair keeps a hold margin of 0.2 ns, as the PDK needs, and a setup
 margin of 0.05 ns. The units that depart from these settings are listed in
 the following table.
 
-================  =========  =================  ============
-Unit              Core fill  Pin spacing        Setup margin
-================  =========  =================  ============
-sch_decide        13%        every other track  0.20 ns
-sch_enc_nbr       14%        every other track  0.05 ns
-sch_ev_dpcm       40%        every other track  0.05 ns
-Every other unit  40%        every track        0.05 ns
-================  =========  =================  ============
+================  =========  =================  ============  ===========
+Unit              Core fill  Pin spacing        Setup margin  Hold margin
+================  =========  =================  ============  ===========
+sch_decide        13%        every other track  0.20 ns       0.30 ns
+sch_enc_nbr       14%        every other track  0.05 ns       0.20 ns
+sch_ev_bp         40%        every other track  0.05 ns       0.20 ns
+sch_ev_dpcm       40%        every other track  0.05 ns       0.20 ns
+Every other unit  40%        every track        0.05 ns       0.20 ns
+================  =========  =================  ============  ===========
 
-``sch_decide`` has 10,947 ports. With its pins on every track, the router was
-left with about 1,070 Metal2 spacing faults at the pins of the left edge,
-where the pins sat on neighbouring tracks, and that run was stopped. Its
+Pins on neighbouring tracks leave Metal2 spacing faults that the router cannot
+clear. ``sch_decide`` has 10,947 ports, and with its pins on every track the
+router was left with about 1,070 faults at the pins of the left edge. Its
 storage has since become smaller, and at the fill of 25% used before, its pins
 on every other track needed a die perimeter of 10,509 µm where the die had
-7,748 µm. ``sch_enc_nbr`` has 12,665 ports and met the same faults. A run with
-its pins on every track and a fill of 40% still had about 1,900 faults after
-five iterations of detailed routing, nearly all on Metal2 at the pins of the
-left and bottom edges, and it was stopped. On every other track its pins need
-edges of about 2,900 µm.
+7,748 µm. ``sch_enc_nbr`` has 12,665 ports. A run with its pins on every track
+and a fill of 40% still had about 1,900 faults after five iterations of
+detailed routing, nearly all at the pins of the left and bottom edges. On
+every other track its pins need edges of about 2,900 µm. ``sch_ev_bp`` routed
+without a fault with its pins on every track until the single-copy window made
+its core smaller, after which about 690 faults stayed at the pins of its
+bottom edge through ten iterations. The runs with faults were stopped.
 
-A run of ``sch_decide`` on its RTL before the storage cut, with the present
-constraints, missed setup at the slow corner by 0.014 ns, from the port
-``loop_distortion`` to the register ``loop.last_dpcm``. Its repair had put
-three hold cells (1.73 ns) on the shared end of that path for the short paths
-into the same register, so the repair of that unit keeps a setup margin of
-0.2 ns. That run added 30,747 hold cells, against 43,281 with a minimum input
-delay of 0 and a hold margin of 0.05 ns.
+A run of ``sch_decide`` on its RTL before the storage cut missed setup at the
+slow corner by 0.014 ns, from the port ``loop_distortion`` to the register
+``loop.last_dpcm``. Its repair had put three hold cells (1.73 ns) on the
+shared end of that path for the short paths into the same register, so the
+repair of that unit keeps a setup margin of 0.2 ns. That run added 30,747 hold
+cells, against 43,281 with a minimum input delay of 0 and a hold margin of
+0.05 ns. On its present RTL, with a hold margin of 0.2 ns, it missed hold by
+0.074 ns at the slow corner and by 0.007 ns at the fast corner, from the port
+``loop_code`` to the register ``slot[0]``, whose clock arrives 1.40 ns after
+the edge at the slow corner. Its hold slack had fallen by 0.27 ns from the
+repair to the routed layout. With a hold margin of 0.4 ns it met hold by 0.30
+ns but missed setup at the slow corner by 0.136 ns, from the same port through
+five hold cells to the register ``fb.k``. Its repair therefore keeps a hold
+margin of 0.3 ns, with which it met both and added 18,539 hold cells.
 
 The results of ``make pnr`` are listed in the following table, one row for
 each unit (``make pnr-<unit>``). Cells are the placed standard cells, with the
@@ -1530,7 +1540,12 @@ Unit           Cells    Area   Die    Util.  Setup  Hold   Setup  Hold   Clock  
 sch_regs       20,593   0.309  0.770  43.7   1.131  0.294  3.568  0.166  0.235  0    proved       passed
 sch_ingest     24,735   0.980  2.447  42.0   1.412  0.062  3.615  0.036  0.452  0    proved       passed
 sch_enc_nbr    63,936   1.548  9.557  16.6   0.116  0.315  3.397  0.137  0.963  0    proved       passed
-sch_ev_xform   92,445   1.291  3.072  43.8   1.906  0.356  4.101  0.150  0.451  0    proved       passed
+sch_ev_mp      25,651   0.354  0.851  45.1   1.568  0.366  4.491  0.146  0.261  0    proved       passed
+sch_ev_xform   86,665   1.206  2.923  43.1   1.764  0.310  4.318  0.126  0.343  0    proved       passed
+sch_ev_bp      196,590  2.369  5.353  45.7   1.416  0.168  4.089  0.123  0.558  0    proved       passed
+sch_ev_dpcm    113,503  1.416  3.432  43.0   0.128  0.320  5.151  0.157  0.431  0    proved       passed
+sch_decide     88,991   1.220  6.552  19.2   0.562  0.058  3.593  0.054  0.575  0    proved       passed
+sch_ent_enc    15,192   0.210  0.506  46.3   3.152  0.289  4.274  0.176  0.222  0    proved       passed
 sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
 sch_fm_agent   11,716   0.172  0.429  45.0   2.610  0.275  6.163  0.171  0.212  0    proved       passed
 sch_dec_parse  167,485  2.854  6.976  42.1   0.337  0.147  3.588  0.103  0.598  0    proved       passed
@@ -1548,16 +1563,23 @@ macros each, ``sch_enc_nbr`` four 512x64 macros and one 256x48 macro,
 ``sch_dec_parse`` five 512x64 macros and one 256x48 macro, ``sch_dec_out``
 four 1024x64 macros and ``sch_mux`` one 512x64 macro and one 256x48 macro.
 
-The routed netlist of each unit is proved equal to its RTL in two steps.
-The synthesized netlist is first proved equal to the RTL, guided by the
-inner stages of the same synthesis run, and the routed netlist is then
-proved equal to the synthesized netlist. Both proofs let every register that
-no reset sets power up as the netlist chose, and where the RTL leaves a value
-as x (a FIFO or memory read past its last entry, a case with no matching
-arm), the first step lets the x take any value. A single proof from the RTL
-to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30 minutes,
-while its synthesized netlist alone was proved in 11 minutes, and the second
-step is short because the layout keeps the registers and most of the logic.
+The routed netlist of each unit is proved equal to its RTL in two steps. The
+synthesized netlist is first proved equal to the RTL, guided by the inner
+stages of the same synthesis run, and the routed netlist is then proved equal
+to the synthesized netlist. Both proofs let every register that no reset sets
+power up as the netlist chose, and where the RTL leaves a value as x (a FIFO
+or memory read past its last entry, a case with no matching arm), the first
+step lets the x take any value. That was needed for ``sch_regs``,
+``sch_ingest``, ``sch_ev_mp``, ``sch_ev_dpcm``, ``sch_decide``, ``sch_mux``,
+``sch_fm_agent``, ``sch_dec_parse`` and ``sch_dec_recon``. A single proof from
+the RTL to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30
+minutes, while its two steps took 7 minutes and 24 s (``make
+pnr-sch_ev_dpcm``).
+
+Every row comes from the RTL after the storage cuts of the neighbour store,
+the four evaluators, the decision, the mux, the parser and the reconstruction,
+and after the candidate hand-off. The units that these changes left alone were
+laid out before them, on the same RTL.
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for
