@@ -86,11 +86,14 @@ the row says so. `make formal` runs the SymbiYosys proofs of `dv/formal/`.
 `make synth` synthesizes the whole design at the slow corner, and `make -f
 dv/model/model.mk model-quality` measures image quality with the reference
 model. `make pnr`, which runs outside CI, lays the design out unit by unit
-because it is far past 40,000 cells. It takes nine units (design
+because it is far past 40,000 cells. It takes all fourteen units (design
 description, section 12.1), each through a top of its own in `syn/pnr/`
-that brings its interface ports out flat, and `make pnr-gls` runs unit tests
-of `sch_regs` and `sch_dec_out` on their routed netlists. The tools behind
-each step and their versions are listed in `tools/README.rst`.
+that brings its interface ports out flat, and proves each routed netlist
+equal to its RTL in two steps, through the unit's synthesized netlist.
+`make pnr-gls` runs unit tests of `sch_regs` and `sch_dec_out` on their
+routed netlists, and one top-level scenario and a reset from unknown state
+on the netlist of `make synth` (section 12.3). The tools behind each step
+and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
