@@ -1593,7 +1593,8 @@ interfaces to the flat ports of the netlist. The outputs of ``sch_dec_out``
 reach its testbench 1 ns after the clock edge, because the cells switch with
 zero delay and the testbench samples on the rising edge. The tests (``make
 pnr-gls-<test>``) repeat the parameters and seed of a unit test, and their
-results are listed in the following table.
+results on the layouts of the table above are listed in the following
+table.
 
 ===================  ===========  =================================  ======
 Test                 Unit         Unit test repeated                 Result

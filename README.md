@@ -5,7 +5,8 @@ frame memory of a display driver IC. RGB at four pixels per clock, 8 or 10
 bits per sample, is coded 3:1 or 4:1 into slices of exact size that decode
 independently. The slices are written to frame memory over a 128-bit AXI4
 master and decoded back to a pixel stream. The block runs on one 80 MHz clock
-and targets IHP SG13G2.
+and targets IHP SG13G2. This is release 1.0, which reads 0x0100 in the
+version field of the `BUILD` register.
 
 ```
             +------------------------------ encoder -------------------------------+
@@ -114,12 +115,15 @@ frame.
 | Encoder and decoder, same slices, flat 10-bit frame | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_flat`) |
 | Encoder and decoder, same slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_cap`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64_cap`) |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.20 ns (1,058,752 cells, 126,566 registers, 19.41 mm² with 28 SRAM macros) | `synth` |
-| Layout of single units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by six of the nine units laid out; `sch_enc_nbr` and `sch_decide` miss hold by up to 0.105 ns (and `sch_enc_nbr` setup by 0.015 ns), and the proof of `sch_ev_dpcm` gave no answer; five units not laid out | `pnr` |
-| Unit tests on routed netlists, zero delay | pass | 6 of 6 (`sch_regs`, `sch_dec_out`) | `pnr-gls` |
-| Line and branch coverage of `rtl/` | 90 % each | lines 99.3 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
-| Formal proofs | every proof closes | 15 of 15, 14 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 49 rows of the 25 units in the run (48 killed, 1 proved equivalent); of the 60 rows in all, 49 killed, 2 waived, 1 proved equivalent, 1 survived (M044), 7 whose lines are gone | `mutants` (rows of units outside the run: `dv/mutants/run.py --rows`) |
+| Encoder and decoder, 64x1080, one slice column at 8 and 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_narrow`) |
+| Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
+| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 99,354 (before the storage cuts 126,566) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.02 ns (994,938 cells, 99,354 registers, 17.25 mm² with 25 SRAM macros) | `synth` |
+| Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen | `pnr` (one `pnr-<unit>` run each) |
+| Gate-level runs, zero delay | pass | unit tests on routed netlists 6 of 6 (`sch_regs`, `sch_dec_out`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
+| Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
+| Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
+| Mutants killed | every row, at most 2 waived | all 53 rows of the 27 units in the run (51 killed, 2 proved equivalent); of the 63 rows in all, 51 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
@@ -131,15 +135,26 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-No test fails as a known issue, and `dv/known_issues.txt` lists none.
+Two tests fail as known issues, listed in `dv/known_issues.txt`.
 
-* One mutant survives with neither a test nor a proof, so its unit stays out
-  of the mutant run. M044 sets a lookahead start of the parser's rate
-  control at reset, and every value it starts is overwritten at frame start
-  before use. M051 (the mux context bank choice) and M060 (the agent's frame
-  end) are killed only by unit tests whose stimulus the parent unit never
-  sends (segments shorter than a block, a frame mark right after a burst),
-  so they are equivalent within the design as far as the other tests reach.
+* The encoder misses four pixels per clock on a frame of 1912-pixel slices
+  beside an 8-pixel slice at 10 bpp when Co is full-range noise in two runs
+  of blocks of every block row (`tb_throughput_1912_co` and its random-start
+  variant measure 3.926, the decoder 4.000, and every slice and pixel
+  matches the model). Each wide slice leaves about 25 beats in its window
+  bank, and the 8-pixel segment in the other bank cannot close until they
+  are flushed, so the next wide segment waits for a bank while its Co word
+  queue fills. The design before the storage cuts measured 3.914 on the same
+  frame. A third window bank reached 4.000 in a trial but costs about 4,100
+  flops and was not taken into this release (Design Review Record, section
+  6, finding W1).
+* M051 (the mux context bank choice) and M060 (the agent's frame end) are
+  killed only by unit tests whose stimulus the parent unit never sends
+  (segments shorter than a block, a frame mark right after a burst), so they
+  are equivalent within the design as far as the other tests reach. M044 is
+  proved equivalent by a two-copy proof of the parser's rate control under
+  three assumptions, which the parser tests check in simulation (test plan,
+  section 5.3).
 * The mux window holds ten lines, and with two-bit headers a header word can
   fall further behind. It then goes out as a short burst, which costs the
   burst engine two or three clocks and one more AXI write
@@ -147,14 +162,25 @@ No test fails as a known issue, and `dv/known_issues.txt` lists none.
 * Full-scale noise is coded midpoint in every block with the reset register
   tables, but not with every table a user may program (slice format
   specification, section 6.2).
+* The word queues of the mux have no proof, and the zero queue is proven at
+  depths 2, 4 and 64 but not at its depth of 256 in SRAM. The code queue of
+  three blocks and the midpoint hold of two entries keep full rate by
+  argument and by the throughput tests, without a proof.
 * Verilator puts no coverage point on continuous assignments or package
-  functions, so the coverage figures count about 920 line points and
+  functions, so the coverage figures count about 1,060 line points and
   overstate how much of the logic ran.
 * Timing is the synthesis estimate for the whole design. The flat run meets
-  12.5 ns by 0.20 ns and the run that keeps every unit apart by 0.25 ns, but
-  runs of nearly the same RTL gave as little as +0.01 ns, so the margin is
-  thin. Layout covers nine units one at a time, and three of them fail
-  (design description, section 12.1): two miss hold on input ports, because
-  the constraints give every input a minimum delay of 0, and one proof of
-  the routed netlist did not finish. The gate-level simulation ran the unit
-  tests of two units with zero delay, and none of the whole design.
+  12.5 ns by 0.02 ns and the run that keeps every unit apart by 0.11 ns, and
+  runs of nearly the same RTL have given between +0.01 and +0.25 ns, so the
+  margin is thin. The layouts are of single units (design description,
+  section 12.1). Their minimum input delay of 0.18 ns is the earliest
+  flip-flop clock over all unit layouts at the fast corner, so hold at the
+  ports of a large unit is pessimistic. `sch_decide` needs a hold margin of
+  0.3 ns in the repair and `sch_enc_nbr` and `sch_decide` a core fill of 14 %
+  and 13 % to hold their pins, and `sch_ingest` meets fast-corner hold by
+  only 0.036 ns. Each routed netlist is proved equal to its RTL in two steps
+  through the unit's synthesized netlist, not in one.
+* The gate-level runs of the whole design use the netlist of synthesis, not
+  of a layout, run with zero delay, cover the default build and one small
+  frame, and cannot run the block checks or the bound checkers, because
+  synthesis removes the interfaces they watch.
