@@ -331,7 +331,9 @@ figures of the design description and were not simulated.
        same rule unless its head is registered, which the description does not
        state either.
      - minor
-     - open
+     - Section 5 of the design description now states that the read data
+       holds through write and idle clocks, which the wrapper gives by
+       driving read enable low in every write clock.
      - the RAM wrapper tests (``make run-ram_tiled`` and the other ``ram_``
        tests), read data held over writes of the word just read
    * - N2
@@ -408,7 +410,9 @@ figures of the design description and were not simulated.
        queues by no proof. The design description, section 12, still says that
        the mux holds four balance FIFOs of sixteen entries.
      - minor
-     - open
+     - The test plan, section 6.4, now gives the word queues as unproven
+       and the zero queue as proven at depths 2, 4 and 64 in SRAM-free form,
+       and section 6.2 no longer gives 32 as its depth.
      - ``formal-sch_mux_zero`` (depths 2 and 4), the word queue model of the
        mux checker
    * - B1
@@ -421,7 +425,9 @@ figures of the design description and were not simulated.
        two copies of the search window and a skid. A checker or testbench built
        from section 3 fails on the evaluator as described in section 12.2.
      - minor
-     - open
+     - Section 3 of the design description now gives the two slots, the
+       latency counted from the search start and the third block taken 8
+       clocks after the first.
      - none yet
    * - B2
      - Block-prediction evaluator, candidate held by the decision. Block N
@@ -444,8 +450,11 @@ figures of the design description and were not simulated.
        with 0.01 ns to spare. No synthesis figure after the change is given,
        and the parser has not been laid out.
      - minor
-     - open
-     - none yet (``make synth``)
+     - Section 12 no longer gives the late write. The flat synthesis after
+       the change meets 12.5 ns by 0.02 ns with its four latest paths in the
+       DPCM evaluator, and the layout of the parser meets setup by 0.337 ns
+       at the slow corner (section 12.1).
+     - ``make synth``
    * - D2
      - Parser fetch. A 72x6 slice at 6 bpp has ``B = 2592`` and a region of 21
        beats, so its last line holds one beat. With two or more slices per row
