@@ -135,24 +135,8 @@ module sch_decide_late_tb
     blocks = new[block_count];
     for (int index = 0; index < block_count; index++) begin
       block_t item;
-      int fields[TagFields];
       int qp, pred, above_valid, mode, block_qp, qp_ahead, limited;
-      loop_tag(index, fields);
-      item.tag              = '0;
-      item.tag.slice        = SliceIdxW'(fields[TagSlice]);
-      item.tag.slice_col    = SliceColW'(fields[TagSliceCol]);
-      item.tag.slice_row    = SliceRowW'(fields[TagSliceRow]);
-      item.tag.col          = BlockColW'(fields[TagCol]);
-      item.tag.slice_x0     = BlockColW'(fields[TagSliceX0]);
-      item.tag.slice_blocks = BlockColW'(fields[TagSliceBlocks]);
-      item.tag.row          = BlockRowW'(fields[TagRow]);
-      item.tag.n            = BlockNumW'(fields[TagN]);
-      item.tag.nb           = BlockNumW'(fields[TagNb]);
-      item.tag.seg_first    = fields[TagCol] == 0;
-      item.tag.seg_last     = fields[TagCol] == fields[TagSliceBlocks] - 1;
-      item.tag.slice_last   = fields[TagN] == fields[TagNb] - 1;
-      item.tag.row_last     = fields[TagRowLast] != 0;
-      item.tag.frame_last   = index == block_count - 1;
+      item.tag = loop_block_tag(index, block_count);
 
       loop_block(index, qp, pred, above_valid, mode, block_qp, qp_ahead, limited);
       item.qp       = QpW'(qp);
@@ -844,8 +828,8 @@ module sch_decide_late_tb
       repeat (pick(0, 6)) @(posedge clk);
       reset_block(pick(1, 3));
       resets++;
-      $display("sch_decide_late_tb: frame %0d reset at cycle %0d after %0d of %0d blocks",
-               frame, cycle, fb_seen, block_count);
+      $display("sch_decide_late_tb: frame %0d reset at cycle %0d after %0d of %0d blocks", frame,
+               cycle, fb_seen, block_count);
       return;
     end
 
@@ -877,8 +861,8 @@ module sch_decide_late_tb
            ));
     end
     blocks_checked += block_count;
-    $display("sch_decide_late_tb: frame %0d, %0d blocks in %0d slices per row checked",
-             frame, block_count, cfg.fmt.spr);
+    $display("sch_decide_late_tb: frame %0d, %0d blocks in %0d slices per row checked", frame,
+             block_count, cfg.fmt.spr);
   endtask
 
   // ===========================================================================
@@ -893,8 +877,8 @@ module sch_decide_late_tb
     end
     void'($urandom(seed));
     loop_seed(int'(seed));
-    $display("START sch_decide_late_tb: scenario %0d, %0d frames, seed %0d", SCENARIO,
-             FRAMES, seed);
+    $display("START sch_decide_late_tb: scenario %0d, %0d frames, seed %0d", SCENARIO, FRAMES,
+             seed);
 
     rst_n               = 1'b0;
     active              = 1'b0;
@@ -941,9 +925,8 @@ module sch_decide_late_tb
     end
 
     if (errors == 0) begin
-      $display(
-          "PASS sch_decide_late_tb: %0d blocks in whole frames, %0d resets, %0d retires",
-          blocks_checked, resets, retires);
+      $display("PASS sch_decide_late_tb: %0d blocks in whole frames, %0d resets, %0d retires",
+               blocks_checked, resets, retires);
     end else begin
       $display("FAIL sch_decide_late_tb: %0d errors", errors);
     end

@@ -152,24 +152,8 @@ module sch_loop_tb
     blocks = new[block_count];
     for (int index = 0; index < block_count; index++) begin
       block_t item;
-      int fields[TagFields];
       int qp, pred, above_valid, mode, block_qp, qp_ahead, limited;
-      loop_tag(index, fields);
-      item.tag              = '0;
-      item.tag.slice        = SliceIdxW'(fields[TagSlice]);
-      item.tag.slice_col    = SliceColW'(fields[TagSliceCol]);
-      item.tag.slice_row    = SliceRowW'(fields[TagSliceRow]);
-      item.tag.col          = BlockColW'(fields[TagCol]);
-      item.tag.slice_x0     = BlockColW'(fields[TagSliceX0]);
-      item.tag.slice_blocks = BlockColW'(fields[TagSliceBlocks]);
-      item.tag.row          = BlockRowW'(fields[TagRow]);
-      item.tag.n            = BlockNumW'(fields[TagN]);
-      item.tag.nb           = BlockNumW'(fields[TagNb]);
-      item.tag.seg_first    = fields[TagCol] == 0;
-      item.tag.seg_last     = fields[TagCol] == fields[TagSliceBlocks] - 1;
-      item.tag.slice_last   = fields[TagN] == fields[TagNb] - 1;
-      item.tag.row_last     = fields[TagRowLast] != 0;
-      item.tag.frame_last   = index == block_count - 1;
+      item.tag = loop_block_tag(index, block_count);
 
       loop_block(index, qp, pred, above_valid, mode, block_qp, qp_ahead, limited);
       item.qp             = QpW'(qp);

@@ -3,6 +3,7 @@
 // =============================================================================
 
 package sch_loop_tb_pkg;
+  import sch_pkg::*;
 
   // ---------------------------------------------------------------------------
   // Scenarios
@@ -129,5 +130,30 @@ package sch_loop_tb_pkg;
     input int mode,
     input int pixel
   );
+
+  // ---------------------------------------------------------------------------
+  // Block tag of the model's frame
+  // ---------------------------------------------------------------------------
+  function automatic sch_tag_t loop_block_tag(int index, int block_count);
+    int       fields[TagFields];
+    sch_tag_t tag;
+    loop_tag(index, fields);
+    tag              = '0;
+    tag.slice        = SliceIdxW'(fields[TagSlice]);
+    tag.slice_col    = SliceColW'(fields[TagSliceCol]);
+    tag.slice_row    = SliceRowW'(fields[TagSliceRow]);
+    tag.col          = BlockColW'(fields[TagCol]);
+    tag.slice_x0     = BlockColW'(fields[TagSliceX0]);
+    tag.slice_blocks = BlockColW'(fields[TagSliceBlocks]);
+    tag.row          = BlockRowW'(fields[TagRow]);
+    tag.n            = BlockNumW'(fields[TagN]);
+    tag.nb           = BlockNumW'(fields[TagNb]);
+    tag.seg_first    = fields[TagCol] == 0;
+    tag.seg_last     = fields[TagCol] == fields[TagSliceBlocks] - 1;
+    tag.slice_last   = fields[TagN] == fields[TagNb] - 1;
+    tag.row_last     = fields[TagRowLast] != 0;
+    tag.frame_last   = index == block_count - 1;
+    return tag;
+  endfunction
 
 endpackage
