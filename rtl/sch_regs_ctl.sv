@@ -92,18 +92,29 @@ module sch_regs_ctl
   logic enc_busy;
   logic dec_busy;
   logic fmt_hold;
+  logic fmt_wait;
   logic format_change;
   logic take_accepted;
 
-  // A full frame with a new format set, taken while the decoder runs, would
-  // have the decoder parse new slices with the old set.
-  assign format_change = dec_en && !win.partial && cfg_ok && !format_equal;
+  // A full frame with a new format set, taken while a decoder frame runs or
+  // before it has committed, would have the decoder parse new slices with the
+  // old set. DEC_EN can change at any time, so it takes no part here.
+  assign format_change = !win.partial && cfg_ok && !format_equal;
   assign take_accepted = ctl.sof_take && cfg_ok && (!win.partial || format_equal);
 
   assign ctl.enc_en = enc_en;
   assign ctl.cfg_ok = cfg_ok;
   assign ctl.partial_ok = format_equal;
   assign ctl.sof_allow = enc_en && settled && !enc_busy && !(format_change && dec_busy);
+
+  // SOF of a format-changing frame held for the running decoder frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fmt_wait <= 1'b0;
+    end else begin
+      fmt_wait <= ctl.sof_pending && !ctl.sof_allow && !enc_busy && format_change && dec_busy;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,7 +184,7 @@ module sch_regs_ctl
     status[StatusEncBusy] = enc_busy;
     status[StatusDecBusy] = dec_busy;
     status[StatusCfgOk]   = cfg_ok;
-    status[StatusFmtHold] = fmt_hold;
+    status[StatusFmtHold] = fmt_wait || fmt_hold;
   end
 
   // ===========================================================================
