@@ -235,6 +235,7 @@ module sch_dec_out
 
   logic                         beat_half;
   logic                         beat_load;
+  logic                         beat_valid;
   logic                         out_last;
   sch_ycc_t [PixelsPerBeat-1:0] beat_ycc;
   logic     [        BeatW-1:0] beat_rgb;
@@ -252,16 +253,16 @@ module sch_dec_out
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_half     <= 1'b0;
-      m_axis.tvalid <= 1'b0;
-      out_last      <= 1'b0;
+      beat_half  <= 1'b0;
+      beat_valid <= 1'b0;
+      out_last   <= 1'b0;
     end else begin
       if (beat_load) begin
-        beat_half     <= !beat_half;
-        m_axis.tvalid <= 1'b1;
-        out_last      <= beat_half && fifo_out.last;
+        beat_half  <= !beat_half;
+        beat_valid <= 1'b1;
+        out_last   <= beat_half && fifo_out.last;
       end else if (m_axis.tready) begin
-        m_axis.tvalid <= 1'b0;
+        beat_valid <= 1'b0;
       end
     end
   end
@@ -273,6 +274,10 @@ module sch_dec_out
       m_axis.tuser[TuserEol] <= beat_half && fifo_out.eol;
     end
   end
+
+  // The flop clears only at the edge that samples the reset, so the port is
+  // gated to stay quiet in the clock that rst_n falls as well.
+  assign m_axis.tvalid = rst_n && beat_valid;
 
   assign ctl.dec_frame_done = m_axis.tvalid && m_axis.tready && out_last;
 

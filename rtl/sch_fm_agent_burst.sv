@@ -138,6 +138,7 @@ module sch_fm_agent_burst
   logic [  BurstLenW-1:0] rest_len;
   logic                   second;
   logic                   burst_load;
+  logic                   addr_held;
   logic                   credit;
   logic                   addr_free;
   logic                   item_burst;
@@ -194,17 +195,20 @@ module sch_fm_agent_burst
   // Address channel and counts
   // ===========================================================================
 
+  // Gated so that the channel is quiet in the clock that rst_n falls
+  assign addr_valid   = rst_n && addr_held;
+
   assign pending_next = pending + PENDING_W'(burst_load) - PENDING_W'(burst_done);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      addr_valid  <= 1'b0;
+      addr_held   <= 1'b0;
       issue_count <= '0;
       done_count  <= '0;
       pending     <= '0;
     end else begin
       if (addr_free) begin
-        addr_valid <= burst_load;
+        addr_held <= burst_load;
       end
       issue_count <= issue_count + SEQ_W'(burst_load);
       done_count  <= done_count + SEQ_W'(burst_done);

@@ -176,8 +176,11 @@ module sch_fm_agent_rd
   // ===========================================================================
 
   logic              r_beat;
+  logic              beat_room;
   logic [BEAT_W-1:0] beat_bits;
 
+  // Gated so that the channel is quiet in the clock that rst_n falls
+  assign axi.rready = rst_n && beat_room;
   assign r_beat = axi.rvalid && axi.rready;
   assign r_done = r_beat && axi.rlast;
 
@@ -188,7 +191,7 @@ module sch_fm_agent_rd
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (r_beat),
-      .in_ready (axi.rready),
+      .in_ready (beat_room),
       .in_data  ({axi.rlast && burst_cmd_last, burst_tag, axi.rdata}),
       .out_valid(rd.r_valid),
       .out_ready(rd.r_ready),

@@ -105,6 +105,7 @@ module sch_fm_agent_wr
   logic [    SEQ_W-1:0] mark_seq;
   logic                 aw_zero;
   logic                 b_done;
+  logic                 b_open;
   logic                 load_single;
 
   sch_fm_agent_burst #(
@@ -220,6 +221,7 @@ module sch_fm_agent_wr
   logic                 data_pop;
   logic [   DATA_W-1:0] data_bits;
   logic [BurstLenW-1:0] beat_count;
+  logic                 w_held;
   logic                 w_free;
   logic                 w_load;
   logic                 w_last_beat;
@@ -239,6 +241,11 @@ module sch_fm_agent_wr
       .count    (data_count)
   );
 
+  // Both are gated so that the channels are quiet in the clock that rst_n
+  // falls, before the flops clear.
+  assign axi.wvalid = rst_n && w_held;
+  assign axi.bready = rst_n && b_open;
+
   assign w_free = !axi.wvalid || axi.wready;
   assign w_load = w_free && burst_valid && (burst_zero || data_valid);
   assign w_last_beat = beat_count == burst_len;
@@ -247,11 +254,11 @@ module sch_fm_agent_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.wvalid <= 1'b0;
+      w_held     <= 1'b0;
       beat_count <= '0;
     end else begin
       if (w_free) begin
-        axi.wvalid <= w_load;
+        w_held <= w_load;
       end
       if (w_load) begin
         beat_count <= w_last_beat ? '0 : beat_count + 1'b1;
@@ -293,11 +300,11 @@ module sch_fm_agent_wr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      axi.bready <= 1'b0;
-      wr_error   <= 1'b0;
+      b_open   <= 1'b0;
+      wr_error <= 1'b0;
     end else begin
-      axi.bready <= 1'b1;
-      wr_error   <= b_done && axi.bresp[1];
+      b_open   <= 1'b1;
+      wr_error <= b_done && axi.bresp[1];
     end
   end
 
