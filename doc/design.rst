@@ -374,8 +374,8 @@ interface datasheet, sections 3.5 and 4.2.
 Signal               From         Meaning
 ===================  ===========  ================================================
 ``sof_allow``        registers    Encoder enabled, derived values settled, no
-                                  encode running, and no format change pending
-                                  while the decoder is busy
+                                  encode running, and no format change while a
+                                  decoder frame runs
 ``sof_take``         ingest       An SOF beat is accepted into the beat register
 ``sof_pending``      ingest       An SOF beat waits at the port while the encoder
                                   is enabled
@@ -392,11 +392,15 @@ The ingest accepts an SOF only with ``sof_allow`` and when its block reader
 has finished the previous frame. On ``sof_take`` the registers load the
 encoder shadows. The configuration and partial-update OK flags are sampled in
 the same clock, and a refused frame is decided from them once the SOF beat
-sits in the beat register. An accepted take sets the encoder busy state.
-When it starts a full frame whose format set differs from the committed one
-while ``DEC_EN`` is set, it also sets the format hold (``FMT_HOLD``).
-``enc_frame_done`` clears both and, for a full frame, copies the shadow
-format set into the committed set. A ``COMMIT`` in the same clock wins.
+sits in the beat register. An accepted take sets the encoder busy state, so
+the next SOF waits for ``enc_frame_done``. A format change is a full frame
+with a legal configuration whose format set differs from the committed one.
+Its SOF waits while a decoder frame runs, and its take also sets the format
+hold. ``FMT_HOLD`` shows the format hold and also, one clock late, an SOF of
+a format change that waits for a decoder frame while no encode runs.
+``enc_frame_done`` clears the busy state and the format hold and, for a full
+frame, copies the shadow format set into the committed set. A ``COMMIT`` in
+the same clock wins.
 
 The decoder must not start in the clock in which a format-changing frame is
 taken, so ``dec_start_allow`` is low while such an SOF is pending and its
@@ -656,6 +660,18 @@ partial products of slice index and slice size, the beat address from
 FM_BASE, and the split of a burst that would cross a 4 KB page). Up to eight
 bursts are outstanding. Write data passes a two-entry FIFO, and the write
 responses count the completed bursts and return the slots (section 7.7).
+
+The frame mark carries the count of bursts issued before it, and
+``enc_frame_done`` is registered in the clock after the completed bursts
+reach that count. A frame whose mark has arrived therefore completes two
+clocks after its last write response. The mark follows the frame's last burst
+through the zero queue of the mux. After a data burst it reaches the frame
+register of the agent 12 clocks after the burst's last beat enters the beat
+queue of the mux (11 after a short burst), while the response can return 7
+clocks after that beat at the earliest. A memory that answers at once thus
+sees the frame complete 7 clocks after its last write response, the bound
+that the interface datasheet gives. After a zero fill the mark arrives before
+the fill's response can return.
 
 7.9 Storage
 -----------

@@ -264,9 +264,10 @@ follow.
 One predictor serves all samples and components of a block. With a line pair
 above, the predictor is chosen from reconstructed data on both sides. For each
 predictor ``k`` the sum ``E_k`` of ``|pred_k - P1[x]|`` over the block's eight
-columns is formed on Y, with ``a = P1[x-1]``, ``b = P0[x]`` and
-``c = P0[x-1]``. The predictor with the lowest ``E_k`` is used, ties going to
-the lower index. In the first block row of a slice predictor 1 is used.
+columns is formed on Y, with ``pred_k``, clamped to the range of Y, taken
+from ``a = P1[x-1]``, ``b = P0[x]`` and ``c = P0[x-1]``. The predictor with
+the lowest ``E_k`` is used, ties going to the lower index. In the first block
+row of a slice predictor 1 is used.
 
 3.6 Block prediction
 --------------------

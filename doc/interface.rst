@@ -149,7 +149,7 @@ order per ID.
 Slice ``s`` occupies ``SLICE_BYTES`` bytes at ``FM_BASE + s * SLICE_BYTES``
 (slice format specification, section 2). A frame writes every byte of every
 slice region it updates, the pad bytes included, with byte strobes low only
-for bytes that a later burst of the same frame writes. Addresses wrap at
+for bytes that another burst of the same frame writes. Addresses wrap at
 ``2^32``. The decoder reads only bytes of slice regions below the budget.
 
 2.3 Error responses
@@ -169,13 +169,16 @@ as it arrives, so the affected slice decodes to wrong but in-range pixels.
 With ``ENC_EN`` set, the encoder waits for a beat with SOF, copies every
 register that steers it into shadow registers on that beat, and takes one
 frame of ``FRAME_W`` by ``FRAME_H`` pixels (or the window, section 3.4). It
-writes every slice of the frame to frame memory. The frame completes when the
-last write response has returned, which raises ``ENC_DONE``. Clearing
-``ENC_EN`` lets a running frame complete and stops the encoder accepting the
-next SOF. While the encoder is disabled ``s_axis_tready`` is low.
+writes every slice of the frame to frame memory. The frame completes at most
+7 clocks after its last write response. Its completion sets ``ENC_DONE`` and,
+for a full frame, updates the committed set (section 4.2) in one clock.
+Clearing ``ENC_EN`` lets a running frame complete and stops the encoder
+accepting the next SOF. While the encoder is disabled and no frame is
+running, ``s_axis_tready`` is low.
 
 The encoder sustains four pixels per clock when the frame memory accepts its
-writes. It backpressures the input only while its buffers are full or while
+writes. It takes the next SOF only once the previous frame has completed, and
+otherwise backpressures the input only while its buffers are full or while
 the ordering rules of section 3.5 hold it.
 
 3.2 Framing errors
@@ -188,12 +191,14 @@ table.
 =================================  ======================================  ============
 Case                               Repair                                  Status bit
 =================================  ======================================  ============
-Beat before the first SOF, or      dropped                                 IN_DROP
-after a frame's last line
+Beat outside a frame               dropped, whether before the first SOF   IN_DROP
+                                   or after the EOL that ends a frame's
+                                   last line
 EOL before the line is complete    rest of the line repeats the last       LINE_SHORT
                                    pixel of the EOL beat
 Line longer than configured        beats after the line's last beat are    LINE_LONG
-                                   dropped up to and including EOL
+                                   dropped up to and including EOL, on a
+                                   frame's last line too
 SOF before the frame is complete   the frame is completed with black       SOF_EARLY
                                    pixels, then a new frame starts on the
                                    SOF beat
@@ -201,7 +206,8 @@ SOF before the frame is complete   the frame is completed with black       SOF_E
 
 A beat that carries SOF and EOL together starts a frame and ends its first
 line. The repair of a mid-frame SOF takes one clock per remaining beat of the
-frame, during which no input is accepted.
+frame, during which no input is accepted, and the SOF is taken once that
+frame has completed.
 
 3.3 Decoding
 ------------
@@ -211,10 +217,11 @@ committed format set (section 4.2), taken at each frame start. Every frame
 leaves on ``m_axis`` in raster order, SOF on its first beat and EOL on the
 last beat of each line, paced by ``m_axis_tready``. The frame completes with
 its last beat, which raises ``DEC_DONE``. Clearing ``DEC_EN`` lets a running
-frame complete. The decoder never stalls on corrupted slice data (slice
-format specification, section 5.3). The first beat of a frame leaves once its
-first block row has been decoded, so the output runs at one beat per clock
-from the first beat.
+frame complete. The first beat of a frame leaves once its first block row
+has been decoded, so the output runs at one beat per clock from the first
+beat. The decoder completes every frame whatever the slice data, and
+corrupted data can stall its output (slice format specification, section
+5.3).
 
 3.4 Partial update
 ------------------
@@ -223,9 +230,12 @@ With ``PARTIAL`` set, the encoder takes a frame that covers the window of
 whole slices given by ``WIN_COL`` and ``WIN_ROW`` (first and last slice
 column and row, inclusive). The input frame is as wide as the window's
 slices together and ``(last row - first row + 1) * SLICE_H`` lines high, and
-the encoder writes only the window's slices. A partial update whose format
-set differs from the committed one is refused (``PARTIAL_REFUSED``), and its
-input is dropped up to the next SOF. A partial update does not commit.
+the encoder writes only the window's slices. A partial update is compared
+with the committed set at its SOF, after any full frame before it has
+completed and committed. It is refused when its format set differs from the
+committed one (``PARTIAL_REFUSED``) or its configuration is illegal
+(``CFG_REFUSED`` alone, whatever its format set), and its input is dropped up
+to the next SOF without ``IN_DROP``. A partial update does not commit.
 
 3.5 Ordering of encoder writes and decoder reads
 ------------------------------------------------
@@ -251,19 +261,19 @@ shares its row with slices inside it, so its reads wait while the encoder has
 that row open.
 
 A frame whose format set differs from the committed set would make the
-decoder read new slices with the old set. When the encoder accepts such a
-full frame while ``DEC_EN`` is set, it holds the frame's SOF until the
-decoder has finished its current frame, and the decoder starts no further
-frame until this frame has been committed. ``FMT_HOLD`` in ``STATUS`` shows
-the hold.
+decoder read new slices with the old set. A full frame with a legal
+configuration and such a format set is a format change. Its SOF is held while
+a decoder frame runs (``DEC_BUSY``), and once it has been taken no decoder
+frame starts until the frame has completed and been committed. ``FMT_HOLD``
+in ``STATUS`` shows the hold.
 
 3.6 Configuration errors
 ------------------------
 
 At every SOF the encoder checks its shadow registers. An illegal
-configuration refuses the frame: its input is dropped up to the next SOF and
-``CFG_REFUSED`` is set. A configuration is legal when all of the following
-hold.
+configuration refuses the frame: its input is dropped up to the next SOF
+without ``IN_DROP`` and ``CFG_REFUSED`` is set. A configuration is legal when
+all of the following hold.
 
 * ``FRAME_W`` is a multiple of 8 from 64 to 1,920, and ``FRAME_H`` is even,
   from 2 to 2,160 and a multiple of ``SLICE_H``.
@@ -323,8 +333,10 @@ parses it, reconstructs it as the component midpoints and sets
 ----------------
 
 Access types are RO (read only), RW (read and write), W1C (write one to
-clear), WC (any write clears) and W1P (write one pulses, reads zero). Writes
-honour ``pstrb``. The registers are listed in the following table.
+clear), WC (a write clears the bytes that ``pstrb`` enables) and W1P (write
+one pulses, reads zero). Bits that the map does not list read as zero and
+ignore writes. Writes honour ``pstrb``. The registers are listed in the
+following table.
 
 =======  ==============  ======  ===========  ==========================================
 Offset   Name            Access  Reset        Fields
@@ -378,10 +390,12 @@ taken at each of its frame starts. The committed set is updated in two ways.
 4.3 Status
 ----------
 
-``ENC_BUSY`` is set from the accepted SOF to the last write response of the
-frame, and ``DEC_BUSY`` from the decoder's frame start to its last output
-beat. ``FMT_HOLD`` is set while the ordering rule of section 3.5 holds a
-format change.
+``ENC_BUSY`` is set from the accepted SOF until the frame completes (section
+3.1), and ``DEC_BUSY`` from the decoder's frame start to its last output
+beat. ``FMT_HOLD`` is set for a format change (section 3.5) from the clock
+after its SOF is first held for a running decoder frame, with no encoder
+frame busy, until the frame has been committed. A format change whose SOF is
+taken without a hold sets it from the clock after the take.
 
 4.4 Interrupts
 --------------
@@ -414,5 +428,5 @@ Bit    Name              Set when
 A register write and a hardware update of the same bit in one clock resolve
 as follows. A W1C clear and a new event in the same clock leave the bit set.
 A WC write and an increment in the same clock leave the counter at zero.
-``COMMIT`` in the same clock as the end of an encode commits the register
-values, since ``COMMIT`` is the later request by definition.
+``COMMIT`` in the clock in which an encode completes (section 3.1) commits
+the register values, since ``COMMIT`` is the later request by definition.
