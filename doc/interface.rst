@@ -427,6 +427,7 @@ Bit    Name              Set when
 
 A register write and a hardware update of the same bit in one clock resolve
 as follows. A W1C clear and a new event in the same clock leave the bit set.
-A WC write and an increment in the same clock leave the counter at zero.
+A WC write and an increment in the same clock leave the bytes that the
+write enables at zero.
 ``COMMIT`` in the clock in which an encode completes (section 3.1) commits
 the register values, since ``COMMIT`` is the later request by definition.
