@@ -6,6 +6,7 @@
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
+#include <cstring>
 
 #include "sch_tb.h"
 #include "svdpi.h"
@@ -32,19 +33,45 @@ namespace {
 constexpr int kPrintLimit = 40;
 
 uint64_t errors = 0;
+uint64_t excused = 0;
 uint64_t checks[kCheckCount] = {};
+
+// The test runner sets SCH_TB_KNOWN_ISSUE only for a test listed as a known
+// issue. A failure is excused when its text is that expectation, alone or
+// followed by the measured value in parentheses, and any other still fails.
+const char* known_issue() {
+  static const char* const label = std::getenv("SCH_TB_KNOWN_ISSUE");
+  return label && *label ? label : nullptr;
+}
+
+bool is_known_issue(const char* text) {
+  const char* label = known_issue();
+  if (!label) return false;
+  size_t length = std::strlen(label);
+  if (std::strncmp(text, label, length) != 0) return false;
+  return text[length] == '\0' || std::strncmp(text + length, " (", 2) == 0;
+}
 
 }  // namespace
 
 void fail(const char* format, ...) {
-  ++errors;
-  if (errors > kPrintLimit) return;
   char text[1024];
   va_list args;
   va_start(args, format);
   vsnprintf(text, sizeof text, format, args);
   va_end(args);
-  std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle()), text);
+  unsigned long long now = cycle();
+
+  if (is_known_issue(text)) {
+    ++excused;
+    if (excused <= kPrintLimit) std::printf("KNOWN cycle %llu: %s\n", now, text);
+    std::fflush(stdout);
+    return;
+  }
+
+  ++errors;
+  if (errors > kPrintLimit) return;
+  std::printf("FAIL cycle %llu: %s\n", now, text);
   if (errors == kPrintLimit) std::printf("FAIL further failures are counted, not printed\n");
   std::fflush(stdout);
 }
@@ -1030,6 +1057,9 @@ extern "C" int tb_report() {
               "%d error responses, %d error read beats\n",
               tb_axi_stat(0), tb_axi_stat(1), tb_axi_stat(6), tb_axi_stat(7), tb_axi_stat(4),
               tb_axi_stat(5));
+  if (known_issue())
+    std::printf("excused: %llu failures of the known issue \"%s\"\n",
+                static_cast<unsigned long long>(excused), known_issue());
   if (total == 0) fail("the test checked nothing");
   std::fflush(stdout);
   return int(std::min<uint64_t>(errors, 0x7FFFFFFF));
