@@ -15,6 +15,11 @@ import time
 from pathlib import Path
 
 
+# A known issue is a line of three fields: the test name, the expectation it
+# excuses in double quotes, and the reason.
+KNOWN_ISSUE = re.compile(r'(\S+)\s+"([^"]+)"\s+(\S.*)')
+
+
 def read_known_issues(path):
     known = {}
     if not path.exists():
@@ -23,10 +28,15 @@ def read_known_issues(path):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        parts = line.split(None, 1)
-        if len(parts) < 2:
-            sys.exit(f"{path}:{number}: a known issue needs a test name and a reason")
-        known[parts[0]] = parts[1]
+        match = KNOWN_ISSUE.fullmatch(line)
+        if not match:
+            sys.exit(
+                f"{path}:{number}: a known issue needs a test name, an expectation and a reason"
+            )
+        name, expectation, reason = match.groups()
+        if name in known:
+            sys.exit(f"{path}:{number}: test {name} is listed twice")
+        known[name] = (expectation, reason)
     return known
 
 
@@ -91,9 +101,23 @@ SLOTS = JobSlots()
 # =============================================================================
 
 
+EXCUSE_VARIABLE = "SCH_TB_KNOWN_ISSUE"
+KNOWN_LINE = re.compile(r"KNOWN cycle \d+: (.*)")
+
+
+def excuses(expectation, message):
+    return message == expectation or message.startswith(expectation + " (")
+
+
+def known_messages(log_text):
+    return [line for line in log_text.splitlines() if line.startswith("KNOWN")]
+
+
 # A test passes when its command exits 0, prints a line starting with PASS and
-# prints no line starting with FAIL.
-def judge(returncode, log_text):
+# prints no line starting with FAIL. A line starting with KNOWN is a failure
+# excused by the harness, which is allowed only in a test listed with that
+# expectation. Returns None or the reason of the failure.
+def judge(returncode, log_text, expectation=None):
     lines = log_text.splitlines()
     passed = any(line.startswith("PASS") for line in lines)
     failed = any(line.startswith("FAIL") for line in lines)
@@ -103,19 +127,31 @@ def judge(returncode, log_text):
         return "FAIL line"
     if not passed:
         return "no PASS line"
+    for line in known_messages(log_text):
+        if expectation is None:
+            return "KNOWN line in a test not listed"
+        match = KNOWN_LINE.fullmatch(line)
+        if not match or not excuses(expectation, match.group(1)):
+            return "KNOWN line of another expectation"
     return None
 
 
 # Runs a command with its output in a log, in a job slot of its own. The whole
 # process group is killed on a time-out, so no simulator is left behind.
-# Returns None on a time-out.
-def run_logged(command, log_path, timeout, cwd=None):
+# The excuse of a known issue reaches the command only when it is given, and
+# never from the caller's environment. Returns None on a time-out.
+def run_logged(command, log_path, timeout, cwd=None, expectation=None):
+    environment = dict(os.environ)
+    environment.pop(EXCUSE_VARIABLE, None)
+    if expectation is not None:
+        environment[EXCUSE_VARIABLE] = expectation
     token = SLOTS.acquire()
     try:
         with open(log_path, "w") as log:
             process = subprocess.Popen(
                 command,
                 cwd=cwd,
+                env=environment,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
@@ -132,15 +168,24 @@ def run_logged(command, log_path, timeout, cwd=None):
         SLOTS.release(token)
 
 
-def run_one(name, make, log_dir, timeout):
+# A test ends as PASS, as KNOWN with the first excused failure, or as FAIL
+# with its reason.
+def run_one(name, make, log_dir, timeout, expectation=None):
     log_path = log_dir / f"{name}.log"
     start = time.monotonic()
-    returncode = run_logged([make, "--no-print-directory", "-s", f"run-{name}"], log_path, timeout)
+    command = [make, "--no-print-directory", "-s", f"run-{name}"]
+    returncode = run_logged(command, log_path, timeout, expectation=expectation)
+    seconds = time.monotonic() - start
     if returncode is None:
-        reason = f"time-out after {timeout} s"
-    else:
-        reason = judge(returncode, log_path.read_text(errors="replace"))
-    return name, reason, time.monotonic() - start, log_path
+        return name, ("FAIL", f"time-out after {timeout} s"), seconds, log_path
+    log_text = log_path.read_text(errors="replace")
+    reason = judge(returncode, log_text, expectation)
+    if reason is not None:
+        return name, ("FAIL", reason), seconds, log_path
+    messages = known_messages(log_text)
+    if messages:
+        return name, ("KNOWN", KNOWN_LINE.fullmatch(messages[0]).group(1)), seconds, log_path
+    return name, ("PASS", ""), seconds, log_path
 
 
 # =============================================================================
@@ -148,39 +193,51 @@ def run_one(name, make, log_dir, timeout):
 # =============================================================================
 
 
-# A verdict file holds the time taken and then PASS or the reason of the
-# failure. A test without one has not run to its end in this make call.
-def write_verdict(log_dir, name, reason, seconds):
+# A verdict file holds the time taken, then PASS, KNOWN or the reason of the
+# failure, and after KNOWN the first excused failure. A test without one has
+# not run to its end in this make call.
+def write_verdict(log_dir, name, outcome, seconds):
     path = log_dir / f"{name}.verdict"
     part = path.with_suffix(".part")
-    part.write_text(f"{seconds:.1f}\n{reason or 'PASS'}\n")
+    verdict, detail = outcome
+    lines = [f"{seconds:.1f}", detail if verdict == "FAIL" else verdict]
+    if verdict == "KNOWN":
+        lines.append(detail)
+    part.write_text("\n".join(lines) + "\n")
     part.replace(path)
 
 
 def read_verdict(log_dir, name):
     log_path = log_dir / f"{name}.log"
     try:
-        seconds, outcome = (log_dir / f"{name}.verdict").read_text().splitlines()[:2]
-        seconds = float(seconds)
-    except (OSError, ValueError):
-        return "no verdict", 0.0, log_path
-    return (None if outcome == "PASS" else outcome), seconds, log_path
+        lines = (log_dir / f"{name}.verdict").read_text().splitlines()
+        seconds, verdict = float(lines[0]), lines[1]
+        detail = lines[2] if verdict == "KNOWN" else ""
+    except (OSError, ValueError, IndexError):
+        return ("FAIL", "no verdict"), 0.0, log_path
+    if verdict in ("PASS", "KNOWN"):
+        return (verdict, detail), seconds, log_path
+    return ("FAIL", verdict), seconds, log_path
 
 
+# A listed test counts as failed as listed only when its one expectation
+# failed and nothing else did. Any other failure of it fails the run.
 def tally(tests, outcomes, known):
     passed = failed = known_failed = 0
     for name in tests:
-        reason, seconds, log_path = outcomes[name]
-        if reason is None:
+        (verdict, detail), seconds, log_path = outcomes[name]
+        if verdict == "PASS":
             passed += 1
             note = "  (listed as a known issue, remove it)" if name in known else ""
             print(f"PASS   {name:32} {seconds:7.1f} s{note}")
-        elif name in known:
+        elif verdict == "KNOWN" and name in known and excuses(known[name][0], detail):
             known_failed += 1
-            print(f"KNOWN  {name:32} {seconds:7.1f} s  {reason}: {known[name]}")
+            print(f"KNOWN  {name:32} {seconds:7.1f} s  {detail}: {known[name][1]}")
         else:
+            if verdict == "KNOWN":
+                detail = f"excused failure not listed for this test ({detail})"
             failed += 1
-            print(f"FAIL   {name:32} {seconds:7.1f} s  {reason}, see {log_path}")
+            print(f"FAIL   {name:32} {seconds:7.1f} s  {detail}, see {log_path}")
     for name in known:
         if name not in outcomes:
             print(f"note: known issue {name} names no test that ran")
@@ -214,16 +271,23 @@ def main():
     tests = list(dict.fromkeys(arguments.tests))
     arguments.logs.mkdir(parents=True, exist_ok=True)
 
+    known = read_known_issues(arguments.known)
+
+    def expectation(name):
+        return known[name][0] if name in known else None
+
     # A verdict is removed first, so that a run cut short leaves none.
     if arguments.one:
         if len(tests) != 1:
             sys.exit("--one takes exactly one test")
-        (arguments.logs / f"{tests[0]}.verdict").unlink(missing_ok=True)
-        name, reason, seconds, _ = run_one(tests[0], arguments.make, arguments.logs, arguments.timeout)
-        write_verdict(arguments.logs, name, reason, seconds)
+        name = tests[0]
+        (arguments.logs / f"{name}.verdict").unlink(missing_ok=True)
+        _, outcome, seconds, _ = run_one(
+            name, arguments.make, arguments.logs, arguments.timeout, expectation(name)
+        )
+        write_verdict(arguments.logs, name, outcome, seconds)
         return 0
 
-    known = read_known_issues(arguments.known)
     outcomes = {}
     if arguments.tally:
         for name in tests:
@@ -231,12 +295,19 @@ def main():
     else:
         with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
             futures = [
-                pool.submit(run_one, name, arguments.make, arguments.logs, arguments.timeout)
+                pool.submit(
+                    run_one,
+                    name,
+                    arguments.make,
+                    arguments.logs,
+                    arguments.timeout,
+                    expectation(name),
+                )
                 for name in tests
             ]
             for future in concurrent.futures.as_completed(futures):
-                name, reason, seconds, log_path = future.result()
-                outcomes[name] = (reason, seconds, log_path)
+                name, outcome, seconds, log_path = future.result()
+                outcomes[name] = (outcome, seconds, log_path)
     return tally(tests, outcomes, known)
 
 
