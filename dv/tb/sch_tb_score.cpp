@@ -1058,8 +1058,8 @@ extern "C" int tb_report() {
               tb_axi_stat(0), tb_axi_stat(1), tb_axi_stat(6), tb_axi_stat(7), tb_axi_stat(4),
               tb_axi_stat(5));
   if (known_issue())
-    std::printf("excused: %llu failures of the known issue \"%s\"\n",
-                static_cast<unsigned long long>(excused), known_issue());
+    std::printf("excused failures of \"%s\": %llu\n", known_issue(),
+                static_cast<unsigned long long>(excused));
   if (total == 0) fail("the test checked nothing");
   std::fflush(stdout);
   return int(std::min<uint64_t>(errors, 0x7FFFFFFF));
