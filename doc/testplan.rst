@@ -491,11 +491,31 @@ one-slice partial update in mid-frame           partial, no10_partial,
                                                 nobp_partial
 ==============================================  ===============================
 
-Tests that fail for a known reason are listed as known issues with that
-reason in ``dv/known_issues.txt`` and do not fail ``make test``. On the
-current design these are ``throughput_1912_co`` and its random-start
-variant, in which the encoder holds its input for 9,770 clocks of the frame
-(Design Review Record, section 6, finding W1).
+A test that fails for a known reason is listed in ``dv/known_issues.txt``
+with the one expectation it excuses and the reason. The test runner passes
+the expectation to that test alone in ``SCH_TB_KNOWN_ISSUE``. The harness
+then prints a failure whose text is the expectation, alone or followed by its
+measured value in parentheses, on a line starting with KNOWN and does not
+count it as an error. Every other failure, including a failed assertion, which
+makes the simulator exit non-zero, still fails the test. The runner judges
+each test as given in the following table.
+
+===========================================  =====================  ==========
+Outcome of the run                           Listed test            Other test
+===========================================  =====================  ==========
+exit 0, PASS line, no FAIL or KNOWN line     passed, to be removed  passed
+                                             from the list
+exit 0, PASS line, no FAIL line, KNOWN       failed as listed       failed
+lines of the listed expectation alone
+any other, a time-out included               failed                 failed
+===========================================  =====================  ==========
+
+A test that failed as listed does not fail ``make test``. On the current
+design the listed tests are ``throughput_1912_co`` and its random-start
+variant, and they excuse only ``encoder sustains four pixels per clock``. The
+encoder holds its input for 9,774 clocks of that frame (Design Review Record,
+section 6, finding W1), and every slice, pixel and assertion of the frame is
+judged as in any other test.
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
