@@ -169,6 +169,14 @@ struct PanelFrame {
   uint64_t starved = 0;
 };
 
+// Clocks in a row inside a frame that the panel was ready and no beat came,
+// at the line and beat that came late
+struct PanelGap {
+  int line = 0;
+  int beat = 0;
+  uint64_t clocks = 0;
+};
+
 const std::vector<PanelFrame>& panel_log();
 
 void reset_source();

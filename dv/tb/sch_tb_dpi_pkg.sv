@@ -156,6 +156,7 @@ package sch_tb_dpi_pkg;
   );
   import "DPI-C" function int tb_panel_frames();
   import "DPI-C" function void tb_panel_starve_report();
+  import "DPI-C" function int tb_panel_gaps();
   import "DPI-C" function int tb_panel_busy();
 
   // ---------------------------------------------------------------------------

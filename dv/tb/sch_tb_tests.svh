@@ -1583,6 +1583,48 @@ task automatic test_bp_unsupported();
 endtask
 
 // =============================================================================
+// Decoder rate on memory filled by the model
+// =============================================================================
+
+import "DPI-C" function int tb_mem_load_waves(input int mask);
+
+// Memory holds the model's coding of the wave image at QP_INIT 4 and the
+// decoder alone runs one frame into a panel that is always ready. Every
+// pixel is checked, and every clock from the first beat to the last must
+// carry a beat.
+task automatic decode_rate(input tb_cfg_t cfg);
+  int  beats;
+  int  modes;
+  int  gaps;
+  int  first;
+  int  last;
+  real rate;
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 0);
+  tb_axi_timing(40, 0, 0, 0, 0);
+  beats = cfg.frame_w * cfg.frame_h / 4;
+  cycle_limit = cycle + 20 * beats + 200_000;
+  cfg.qp_init = 4;
+  configure(cfg);
+  commit();
+  modes = tb_mem_load_waves(MaskAll);
+  expect_true($sformatf("the wave image codes modes 0x%02h", modes), modes != 0);
+
+  decode(1);
+  first = tb_dec_frame_cycle(0);
+  last  = tb_dec_frame_cycle(1);
+  rate  = 4.0 * real'(beats) / real'(last - first + 1);
+  $display(
+      "decoder rate: %0.5f pixels per clock, %0dx%0d, slices %0dx%0d, %0d bpp, %0d beats in %0d clocks",
+      rate, cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h, cfg.bpp, beats, last - first + 1);
+  gaps = tb_panel_gaps();
+  expect_true($sformatf("decoder output has no gap from the first beat to the last (%0d gaps)", gaps
+              ), gaps == 0);
+  expect_true($sformatf("decoder sustains four pixels per clock (%0.5f)", rate),
+              last - first + 1 == beats);
+endtask
+
+// =============================================================================
 // Builds without 10-bit samples
 // =============================================================================
 
@@ -1827,6 +1869,9 @@ task automatic run_test();
     "odd_line_end": test_odd_line_end();
     "no_fill": test_no_fill();
     "decode_full": test_decode_full();
+    "dec_rate_72": decode_rate(cfg_make(72, 240, 64, 4, 1, 10, 32'h1000_0000));
+    "dec_rate_72_1080": decode_rate(cfg_make(72, 1080, 64, 4, 1, 10, 32'h1000_0000));
+    "dec_rate_1912": decode_rate(cfg_make(1920, 240, 1912, 2, 1, 10, 32'h1000_0000));
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

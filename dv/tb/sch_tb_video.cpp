@@ -424,6 +424,10 @@ struct Panel {
   uint64_t longest = 0;
   int longest_line = 0;
   int longest_beat = 0;
+
+  // Gaps of the frame in progress and of the last complete frame
+  std::vector<PanelGap> gaps;
+  std::vector<PanelGap> last_gaps;
 };
 
 Panel& panel() {
@@ -461,6 +465,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     p.lines = 0;
     p.first_cycle = cycle();
     p.frame_starved = 0;
+    p.gaps.clear();
     p.warned = false;
   } else if (!p.in_frame) {
     if (!p.warned) fail("panel: beat without SOF outside a frame");
@@ -493,6 +498,7 @@ void accept_beat(Panel& p, const svBitVecVal* data, int user) {
     frame.pixels = p.pixels;
     check_output_frame(frame, p.first_cycle, cycle());
     p.log.push_back({p.first_cycle, cycle(), p.frame_starved});
+    p.last_gaps = p.gaps;
     ++p.frames;
     p.in_frame = false;
     p.blank = p.frame_blank;
@@ -522,6 +528,8 @@ extern "C" void tb_panel_tick(svBit reset, svBit valid, const svBitVecVal* data,
   if (!reset && !valid && p.ready && p.in_frame) {
     ++p.starved;
     ++p.frame_starved;
+    if (p.run == 0) p.gaps.push_back({p.lines, p.line_beats, 0});
+    ++p.gaps.back().clocks;
     if (p.run++ == 0) ++p.starves;
     if (p.run > p.longest) {
       p.longest = p.run;
@@ -557,6 +565,21 @@ extern "C" void tb_panel_starve_report() {
        static_cast<unsigned long long>(p.starved), static_cast<unsigned long long>(p.starves),
        static_cast<unsigned long long>(p.longest), p.longest_line, p.longest_beat);
   p.starved = p.starves = p.run = p.longest = 0;
+}
+
+// Notes every gap of the last complete frame, clocks with the panel ready and
+// no beat, at the line and beat that came late. Returns the number of gaps.
+extern "C" int tb_panel_gaps() {
+  const Panel& p = panel();
+  uint64_t clocks = 0;
+  for (const PanelGap& gap : p.last_gaps) {
+    note("output gap of %llu clocks at line %d beat %d",
+         static_cast<unsigned long long>(gap.clocks), gap.line, gap.beat);
+    clocks += gap.clocks;
+  }
+  note("last frame: %zu output gaps, %llu clocks", p.last_gaps.size(),
+       static_cast<unsigned long long>(clocks));
+  return int(p.last_gaps.size());
 }
 
 extern "C" int tb_panel_frames() { return int(panel().frames); }

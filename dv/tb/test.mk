@@ -101,6 +101,11 @@ $(eval $(call tb_test_once,throughput_1912_flat,throughput_1912_flat,default,156
 $(eval $(call tb_test_once,throughput_1912_cap,throughput_1912_cap,default,157))
 $(eval $(call tb_test_once,throughput_64_cap,throughput_64_cap,default,158))
 
+# Decoder rate on memory filled by the model, without the encoder
+$(eval $(call tb_test,dec_rate_72,dec_rate_72,default,148))
+$(eval $(call tb_test,dec_rate_72_1080,dec_rate_72_1080,default,149))
+$(eval $(call tb_test,dec_rate_1912,dec_rate_1912,default,150))
+
 # Corner cases of the storage cuts
 $(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))
 $(eval $(call tb_test,throughput_narrow,throughput_narrow,default,145))

@@ -1,8 +1,9 @@
 // =============================================================================
-// sch_tb_cases.cpp : stimulus helpers of the write-load and wide-level tests
+// sch_tb_cases.cpp : stimulus of the write-load, wide-level and rate tests
 // =============================================================================
 
 #include <algorithm>
+#include <cmath>
 #include <map>
 #include <string>
 
@@ -359,4 +360,54 @@ extern "C" int tb_slot_end_count(const char* spec, int seed, int least) {
   note("%s: %d of %zu slices end at slot %d or later, the latest at %d of %d", spec, reached,
        slices.size(), least, largest, sch_ns(cfg));
   return reached;
+}
+
+// =============================================================================
+// Decoder rate
+// =============================================================================
+
+namespace tb {
+namespace {
+
+// R = (sin(0.2 (x + 84)) cos(0.28 (y + 84)) + 1) * 1023 / 2, G = R / 2 and
+// B = 1023 - R, each truncated to an integer and clamped to 10 bits
+Image wave_image(int width, int height) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.depth = 10;
+  image.pixels.assign(size_t(width) * height, 0);
+  for (int y = 0; y < height; ++y)
+    for (int x = 0; x < width; ++x) {
+      const double wave = std::sin(0.2 * (x + 84)) * std::cos(0.28 * (y + 84));
+      const int red = std::min(std::max(int((wave + 1.0) * 1023.0 / 2.0), 0), 1023);
+      image.at(x, y) = pack_rgb(red, red / 2, 1023 - red);
+    }
+  return image;
+}
+
+}  // namespace
+}  // namespace tb
+
+// Loads the model's coding of the wave image, with the modes of mask, into
+// frame memory for the working configuration, as memory filled by other
+// means. Returns the set of modes used.
+extern "C" int tb_mem_load_waves(int mask) {
+  SchConfig cfg = working_config();
+  cfg.partial = false;
+  cfg.mode_mask = unsigned(mask);
+  if (cfg.depth != 10) {
+    fail("the wave image needs 10-bit samples, the working format has %d", cfg.depth);
+    return 0;
+  }
+  const Image image = wave_image(cfg.frame_w, cfg.frame_h);
+  std::vector<uint8_t> mem;
+  std::vector<BlockInfo> blocks;
+  sch_encode(cfg, image.pixels, mem, &blocks);
+  memory().load(cfg.fm_base, mem);
+  int modes = 0;
+  for (const BlockInfo& info : blocks) modes |= 1 << info.mode;
+  note("wave image of %dx%d: %zu blocks coded, modes 0x%02x", cfg.frame_w, cfg.frame_h,
+       blocks.size(), modes);
+  return modes;
 }
