@@ -79,6 +79,12 @@ is rewritten with four codes of quotient 2 to 7 at the k it now reads, so
 every value is ``2^14`` or more. The model's parse of the final memory
 counts the blocks that read a level wider than 14 bits with k of 12 or 13.
 
+The decoder rate tests load the model's coding of a 10-bit wave image, built
+in the C++ harness at the frame size. Its red sample at pixel x of line y is
+``(sin(0.2 (x + 84)) cos(0.28 (y + 84)) + 1) * 1023 / 2``, truncated to an
+integer and clamped to 0 to 1,023, with green at half of red (rounded down)
+and blue at 1,023 minus red.
+
 The slave checks the rules of the interface datasheet, section 2, which are
 listed in the following table. A violation fails the test.
 
@@ -157,7 +163,10 @@ The panel drives ``m_axis_tready`` with line and frame blanking and random
 gaps on request. It assembles frames from SOF and EOL and fails on a SOF
 inside a frame, a beat outside a frame, unequal line lengths or a line over
 1,920 pixels. A frame is complete when its size matches an expected decoded
-frame, and it is then compared as described in section 1.5.
+frame, and it is then compared as described in section 1.5. Every gap of a
+frame, a run of clocks between its first and last beat with
+``m_axis_tready`` high and no beat, is recorded with the line and beat that
+came late, and the gaps of the last complete frame can be listed.
 
 1.5 Scoreboards
 ---------------
@@ -449,6 +458,16 @@ throughput_1912_co       1920x1080, 1912x2 slices beside an 8-pixel slice at  I 
 throughput_narrow        64x1080 frames of one slice column, 64x6 at 8 bpp    I 3.1, N2
                          and 64x4 at 10 bpp, four pixels per clock in both
                          directions
+dec_rate_72              72x240, 64x4 slices at 10 bpp, memory loaded with    I 3.3
+                         the wave image of section 1.2 at QP_INIT 4 and
+                         base 0x10000000, then COMMIT, one frame decoded
+                         with DEC_EN alone into a panel that is always
+                         ready, every pixel against the model, no output
+                         gap from the first beat to the last, each gap
+                         listed by line and beat
+dec_rate_72_1080         the same on a 72x1080 frame                          I 3.3
+dec_rate_1912            the same on 1920x240 with 1912x2 slices beside an    I 3.3
+                         8-pixel slice
 odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
                          in a read line of one beat, in rows of two and
                          three slices and beside an 8-pixel slice,
