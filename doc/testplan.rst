@@ -298,11 +298,12 @@ register has its own limit as well.
 
 Every scenario runs twice in the simulator: ``tb_<name>`` from unknown
 values and ``tb_<name>_rs`` with every ``sch_top`` instance started from a
-random two-state value drawn from a second seed. Two scenarios run once in the
-default set: ``full_mask``, which is ``rate8`` with every mode, from a random
-start, and ``throughput_64`` from unknown values, whose random start is a long
-run. ``tb_rate8_verilator``
-builds the testbench in Verilator and runs the ``rate8`` scenario. Long runs
+random two-state value drawn from a second seed. Six scenarios run once in the
+default set. ``full_mask``, which is ``rate8`` with every mode, runs from a
+random start. ``throughput_64``, ``throughput_1912_flat``,
+``throughput_1912_cap`` and ``throughput_64_cap`` run from unknown values,
+because their random starts are long runs, and so does ``gls_frame``, the
+scenario of the gate-level runs. ``tb_rate8_verilator`` builds the testbench in Verilator and runs the ``rate8`` scenario. Long runs
 join the set with ``TB_LONG=1``. The test image set is written at 256 by 64
 pixels to the build folder by the first test that needs it.
 
