@@ -104,6 +104,7 @@ module sch_regs_tb #(
   bit                 enc_busy_m;
   bit                 dec_busy_m;
   bit                 fmt_hold_m;
+  bit                 sof_held_m;
   bit                 commit_pending_m;
   longint             last_change;
 
@@ -160,6 +161,7 @@ module sch_regs_tb #(
     enc_busy_m       = 1'b0;
     dec_busy_m       = 1'b0;
     fmt_hold_m       = 1'b0;
+    sof_held_m       = 1'b0;
     commit_pending_m = 1'b0;
     last_change      = -1000;
   endtask
@@ -353,6 +355,7 @@ module sch_regs_tb #(
   int                  takes = 0;
   int                  refused_takes = 0;
   int                  holds = 0;
+  int                  held_reads = 0;
   int                  dec_starts = 0;
   int                  commits = 0;
   int                  same_clock_clears = 0;
@@ -438,7 +441,8 @@ module sch_regs_tb #(
     events = event_request;
     event_request = '0;
     ctl.sof_take = take_request;
-    ctl.sof_pending = sof_waiting || take_request;
+    // The ingest raises sof_pending only while the encoder is enabled.
+    ctl.sof_pending = ctl.enc_en && (sof_waiting || take_request);
     ctl.dec_frame_start = start_request;
     take_request = 1'b0;
     start_request = 1'b0;
@@ -455,7 +459,7 @@ module sch_regs_tb #(
         events[EVENT_DEC_DONE] = 1'b1;
       end
       // let dec_start_allow follow the new sof_pending before it is sampled
-      ctl.sof_pending = chance(50);
+      ctl.sof_pending = ctl.enc_en && chance(50);
       #1;
       ctl.sof_take = ctl.sof_allow && ctl.sof_pending && chance(30);
       ctl.dec_frame_start = ctl.dec_start_allow && chance(30);
@@ -491,7 +495,7 @@ module sch_regs_tb #(
       0:  return 32'h5343_4642;
       1:  return {16'h0100, 8'd30, 6'b0, SCH_HAS_BP, SCH_HAS_10BIT};
       2:  return ctrl_m;
-      3:  return {28'b0, fmt_hold_m, ctl.cfg_ok, dec_busy_m, enc_busy_m};
+      3:  return {28'b0, fmt_hold_m || sof_held_m, ctl.cfg_ok, dec_busy_m, enc_busy_m};
       4:  return regs_m.frame_size;
       5:  return regs_m.slice_size;
       6:  return regs_m.format;
@@ -526,6 +530,7 @@ module sch_regs_tb #(
     bit                 accepted;
     bit                 format_equal;
     bit                 format_change;
+    bit                 sof_held;
     bit                 quiet;
     bit                 expected_start_allow;
     logic        [31:0] expected;
@@ -560,7 +565,8 @@ module sch_regs_tb #(
     win_row_before = win_row_m;
     lambda_before = lambda_m;
     legal_before = current_legal();
-    format_change = ctrl_m[1] && !ctrl_m[2] && ctl.cfg_ok && !format_equal;
+    format_change = !ctrl_m[2] && ctl.cfg_ok && !format_equal;
+    sof_held = ctl.sof_pending && ctrl_m[0] && !enc_busy_m && dec_busy_m && format_change;
 
     // outputs of the current state
     if (apb.pready !== 1'b1) begin
@@ -628,6 +634,9 @@ module sch_regs_tb #(
       end
       if (first_cycle && !apb.pwrite) begin
         first_cycle_reads++;
+      end
+      if (!apb.pwrite && word == 3 && sof_held_m && !fmt_hold_m) begin
+        held_reads++;
       end
       read_results.push_back(apb.prdata);
       slverr_results.push_back(apb.pslverr);
@@ -750,6 +759,7 @@ module sch_regs_tb #(
     end else if (events[EVENT_DEC_DONE]) begin
       dec_busy_m = 1'b0;
     end
+    sof_held_m = sof_held;
   endtask
 
   initial begin
@@ -1056,7 +1066,7 @@ module sch_regs_tb #(
     apb_write(ADDR_FM_BASE, 32'h7654_3210);
     apb_write(ADDR_LAMBDA + 12'h8, 32'h0000_0001);
     settle();
-    status_is("frame running", 4'b0101);
+    status_is("frame running", 4'b1101);
 
     // a full frame commits its shadow set at its end
     pulse(EVENT_ENC_DONE);
@@ -1196,6 +1206,78 @@ module sch_regs_tb #(
       fail("the format change did not commit");
     end
     start_decoder();
+    pulse(EVENT_DEC_DONE);
+    apb_write(ADDR_CTRL, 32'h0);
+    settle();
+  endtask
+
+  // Format changes taken or held whatever DEC_EN does
+  task automatic held_sof_rules();
+    config_t first_set;
+    config_t second_set;
+
+    first_set  = make_config(256, 64, 128, 16, 1'b0, 8, 3);
+    second_set = make_config(256, 64, 64, 16, 1'b0, 6, 5);
+
+    // taken with DEC_EN clear, then DEC_EN set
+    write_config(second_set);
+    apb_write(ADDR_CTRL, 32'h1);
+    settle();
+    take_frame();
+    status_is("format change taken with DEC_EN clear", 4'b1101);
+    apb_write(ADDR_CTRL, 32'h3);
+    settle();
+    if (ctl.dec_start_allow !== 1'b0) begin
+      fail("dec_start_allow before a change taken with DEC_EN clear committed");
+    end
+    pulse(EVENT_ENC_DONE);
+    @(posedge clk);
+    if (ctl.dec_start_allow !== 1'b1) begin
+      fail("dec_start_allow low after the format change committed");
+    end
+    start_decoder();
+    if (dec_cfg.fmt.slice_w !== 12'd64) begin
+      fail("the decoder started without the committed change");
+    end
+
+    // Held behind a running decoder frame, with DEC_EN cleared during the
+    // hold and then before the SOF arrives. FMT_HOLD rises one clock after
+    // the SOF.
+    for (int early = 0; early < 2; early++) begin
+      write_config(early != 0 ? second_set : first_set);
+      apb_write(ADDR_CTRL, early != 0 ? 32'h1 : 32'h3);
+      settle();
+      apb_read(ADDR_STATUS);
+      while (apb_phase != 1) begin
+        @(posedge clk);
+      end
+      sof_waiting = 1'b1;
+      wait_apb();
+      if (read_results[$][3:0] !== 4'b0110) begin
+        fail($sformatf("STATUS %h in the clock the SOF arrived", read_results[$][3:0]));
+      end
+      status_is("format change held", 4'b1110);
+      if (early == 0) begin
+        apb_write(ADDR_CTRL, 32'h1);
+        settle();
+      end
+      if (ctl.sof_allow !== 1'b0) begin
+        fail("sof_allow for a held format change with DEC_EN clear");
+      end
+      status_is("format change held with DEC_EN clear", 4'b1110);
+      pulse(EVENT_DEC_DONE);
+      take_frame();
+      sof_waiting = 1'b0;
+      status_is("held format change taken", 4'b1101);
+      apb_write(ADDR_CTRL, 32'h3);
+      settle();
+      if (ctl.dec_start_allow !== 1'b0) begin
+        fail("dec_start_allow before a held change committed");
+      end
+      pulse(EVENT_ENC_DONE);
+      @(posedge clk);
+      start_decoder();
+    end
     pulse(EVENT_DEC_DONE);
     apb_write(ADDR_CTRL, 32'h0);
     settle();
@@ -1368,6 +1450,7 @@ module sch_regs_tb #(
     smallest_slices();
     random_legality(300);
     frame_rules();
+    held_sof_rules();
     concurrent_rules();
     random_traffic(RANDOM_CYCLES);
 
@@ -1380,12 +1463,13 @@ module sch_regs_tb #(
     random_traffic(2000);
     settle();
 
-    if (takes == 0 || holds == 0 || dec_starts == 0 || commits == 0 || same_clock_clears == 0
-        || same_clock_counts == 0 || legal_checks == 0) begin
+    if (takes == 0 || holds == 0 || held_reads == 0 || dec_starts == 0 || commits == 0
+        || same_clock_clears == 0 || same_clock_counts == 0 || legal_checks == 0) begin
       fail($sformatf(
-           "stimulus too weak: %0d takes, %0d holds, %0d decoder starts, %0d commits, %0d/%0d same-clock clears",
+           "stimulus too weak: %0d takes, %0d holds, %0d held reads, %0d decoder starts, %0d commits, %0d/%0d same-clock clears",
            takes,
            holds,
+           held_reads,
            dec_starts,
            commits,
            same_clock_clears,
@@ -1394,8 +1478,8 @@ module sch_regs_tb #(
     end
     if (errors == 0) begin
       $display(
-          "PASS sch_regs_tb: %0d legality cases, %0d takes (%0d refused), %0d holds, %0d commits, %0d decoder starts",
-          legal_checks, takes, refused_takes, holds, commits, dec_starts);
+          "PASS sch_regs_tb: %0d legality cases, %0d takes (%0d refused), %0d holds, %0d held reads, %0d commits, %0d decoder starts",
+          legal_checks, takes, refused_takes, holds, held_reads, commits, dec_starts);
     end else begin
       $display("FAIL sch_regs_tb: %0d errors", errors);
     end
