@@ -1238,6 +1238,212 @@ task automatic test_concurrent();
 endtask
 
 // =============================================================================
+// Format changes held whatever DEC_EN does
+// =============================================================================
+
+// Waits until every write below row_end has its response and a write at or
+// above it has been issued. The memory model answers writes in order.
+task automatic wait_first_row_written(input logic [31:0] row_end);
+  logic [31:0] open_writes[$];
+  bit          later;
+  later = 1'b0;
+  waiting_for = "slice row 0 written and slice row 1 started";
+  forever begin
+    @(posedge clk);
+    if (m_axi_bvalid && m_axi_bready) void'(open_writes.pop_front());
+    if (m_axi_awvalid && m_axi_awready) begin
+      open_writes.push_back(m_axi_awaddr);
+      if (m_axi_awaddr >= row_end) later = 1'b1;
+    end
+    if (later && (open_writes.size() == 0 || open_writes[0] >= row_end)) break;
+  end
+endtask
+
+task automatic wait_read_between(input logic [31:0] low, input logic [31:0] high,
+                                 input string what);
+  waiting_for = what;
+  do
+    @(posedge clk);
+  while (!(m_axi_arvalid && m_axi_arready && m_axi_araddr >= low && m_axi_araddr < high));
+endtask
+
+// Polls STATUS and then IRQ_STATUS until ENC_DONE of frame id. A STATUS read
+// ahead of an IRQ_STATUS read without ENC_DONE was taken before the commit,
+// so it must show FMT_HOLD and no decoder frame.
+task automatic poll_until_committed(input int id);
+  logic [31:0] status;
+  logic [31:0] events;
+  int          early_starts;
+  int          hold_gaps;
+  early_starts = 0;
+  hold_gaps = 0;
+  waiting_for = $sformatf("ENC_DONE of frame %0d", id);
+  forever begin
+    apb_read(RegStatus, status);
+    read_irq(events);
+    if (events[IrqEncDone]) break;
+    early_starts += int'(status[StatusDecBusy]);
+    hold_gaps += int'(!status[StatusFmtHold]);
+  end
+  expect_true($sformatf(
+              "frame %0d: DEC_BUSY seen in %0d polls before it committed", id, early_starts),
+              early_starts == 0);
+  expect_true($sformatf("frame %0d: FMT_HOLD clear in %0d polls before it committed", id, hold_gaps
+              ), hold_gaps == 0);
+  check_encoded(id);
+endtask
+
+// Polls STATUS until the SOF of frame id is taken. Every read that ends
+// with the SOF still held must show FMT_HOLD. The running decoder frame,
+// output frame start + 1, must have left its last beat before the take.
+task automatic poll_until_taken(input int id, input int start);
+  logic [31:0] status;
+  int          gaps;
+  int          taken;
+  gaps = 0;
+  waiting_for = $sformatf("the held SOF of frame %0d", id);
+  forever begin
+    apb_read(RegStatus, status);
+    if (tb_src_frame_cycle(id, 0) >= 0) break;
+    gaps += int'(!status[StatusFmtHold]);
+  end
+  expect_true($sformatf("frame %0d: FMT_HOLD clear in %0d polls while its SOF was held", id, gaps),
+              gaps == 0);
+  taken = tb_src_frame_cycle(id, 0);
+  wait_panel_frames(start + 1, "the decoder's frame");
+  expect_true(
+      $sformatf(
+      "SOF taken at cycle %0d, the decoder's last beat at cycle %0d", taken, tb_dec_frame_cycle(1)),
+      taken > tb_dec_frame_cycle(1));
+endtask
+
+// Lets the decoder run two frames past the commit, then stops it.
+task automatic decode_after_change();
+  int start;
+  start = tb_panel_frames();
+  wait_panel_frames(start + 2, "two frames after the change");
+  set_ctrl(1'b1, 1'b0, 1'b0);
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+  expect_true("the last decoded frame has the new format", tb_dec_last_newest() == 1);
+  expect_register(RegDecFrames, tb_panel_frames() - dec_base);
+  expect_register(RegStatus, 32'h0, 32'h1 << StatusFmtHold);
+endtask
+
+// DEC_EN is set while a format change is written, once slice row 0 of the
+// new layout is complete and row 1 has started. Slice row 0 of the committed
+// layout covers both, so only the new frame may be decoded.
+task automatic test_format_dec_en_late();
+  tb_cfg_t        old_format;
+  tb_cfg_t        new_format;
+  logic    [31:0] status;
+  int             id;
+  old_format = cfg_make(64, 12, 64, 12, 0, 8, 32'h0010_0000);
+  new_format = cfg_make(64, 24, 64, 6, 0, 8, 32'h0010_0000);
+  configure(old_format);
+  encode_image("ppm:testsrc");
+
+  configure(new_format);
+  clear_irq();
+  tb_src_gaps(75);
+  id = tb_src_frame("ppm:zoneplate", 51, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 1));
+  wait_first_row_written(new_format.fm_base + 32'(tb_cfg_slice_bytes()));
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  apb_read(RegStatus, status);
+  void'(expect_equal(
+      "STATUS with the change half written",
+      status & 32'hB,
+      (32'h1 << StatusEncBusy) | (32'h1 << StatusFmtHold)
+  ));
+  poll_until_committed(id);
+  tb_src_gaps(0);
+  decode_after_change();
+endtask
+
+// A format change is sent while the decoder reads slice row 1 of eight, and
+// DEC_EN is cleared 30 clocks after its SOF, or (early set) just before it.
+// The SOF must wait for the decoder's last beat, and the decoder must not
+// start again until the change has committed.
+task automatic test_format_dec_en_clear(input bit early);
+  tb_cfg_t        old_format;
+  tb_cfg_t        new_format;
+  logic    [31:0] status;
+  int             start;
+  int             id;
+  old_format = cfg_make(1920, 16, 1920, 2, 0, 8, 32'h0010_0000);
+  new_format = cfg_make(1920, 16, 1920, 16, 0, 8, 32'h0010_0000);
+  configure(old_format);
+  encode_image("ppm:testsrc");
+
+  // The decoder runs at a third of the output rate.
+  tb_panel_timing(0, 0, 67);
+  void'(tb_dec_expect(1));
+  start = tb_panel_frames();
+  set_ctrl(1'b0, 1'b1, 1'b0);
+  wait_read_between(old_format.fm_base + 32'(tb_cfg_slice_bytes()),
+                    old_format.fm_base + 32'(2 * tb_cfg_slice_bytes()), "a read of slice row 1");
+
+  configure(new_format);
+  clear_irq();
+  set_ctrl(1'b1, !early, 1'b0);
+  id = tb_src_frame("ppm:drawtext", early ? 53 : 52, FaultNone, 0, 0, 0);
+  wait_cycles(30);
+  if (!early) set_ctrl(1'b1, 1'b0, 1'b0);
+  wait_cycles(20);
+  apb_read(RegStatus, status);
+  void'(expect_equal(
+      "STATUS with the SOF held",
+      status,
+      (32'h1 << StatusDecBusy) | (32'h1 << StatusCfgOk) | (32'h1 << StatusFmtHold)
+  ));
+  poll_until_taken(id, start);
+  tb_panel_timing(4, 16, 0);
+  void'(tb_dec_expect_frame(id, 1));
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  poll_until_committed(id);
+  decode_after_change();
+endtask
+
+// The decoder's frame waits at its first beat when a wider frame is sent.
+// STATUS must show FMT_HOLD while the SOF is held.
+task automatic test_format_hold_status();
+  tb_cfg_t        old_format;
+  tb_cfg_t        new_format;
+  logic    [31:0] status;
+  int             start;
+  int             id;
+  old_format = cfg_make(64, 6, 64, 6, 0, 8, 32'h0010_0000);
+  new_format = cfg_make(128, 6, 64, 6, 0, 8, 32'h0010_0000);
+  configure(old_format);
+  encode_image("ppm:testsrc");
+
+  tb_panel_timing(0, 0, 100);
+  void'(tb_dec_expect(1));
+  start = tb_panel_frames();
+  set_ctrl(1'b0, 1'b1, 1'b0);
+  wait_cycles(400);
+  expect_register(RegStatus, (32'h1 << StatusDecBusy) | (32'h1 << StatusCfgOk));
+
+  configure(new_format);
+  clear_irq();
+  set_ctrl(1'b1, 1'b1, 1'b0);
+  id = tb_src_frame("ppm:lines", 54, FaultNone, 0, 0, 0);
+  void'(tb_dec_expect_frame(id, 0));
+  wait_cycles(50);
+  apb_read(RegStatus, status);
+  void'(expect_equal(
+      "STATUS with the SOF held",
+      status,
+      (32'h1 << StatusDecBusy) | (32'h1 << StatusCfgOk) | (32'h1 << StatusFmtHold)
+  ));
+  expect_true("the held SOF was not taken", tb_src_frame_cycle(id, 0) < 0);
+  tb_panel_timing(4, 16, 0);
+  poll_until_taken(id, start);
+  poll_until_committed(id);
+  decode_after_change();
+endtask
+
+// =============================================================================
 // Decoder waits at slice rows the encoder holds
 // =============================================================================
 
@@ -1811,6 +2017,10 @@ task automatic run_test();
     "format_change": test_format_change();
     "concurrent": test_concurrent();
     "dec_wait": test_dec_wait();
+    "format_dec_en_late": test_format_dec_en_late();
+    "format_dec_en_clear": test_format_dec_en_clear(1'b0);
+    "format_dec_en_early": test_format_dec_en_clear(1'b1);
+    "format_hold_status": test_format_hold_status();
     "throughput_480":
     throughput(cfg_make(1920, 1080, 480, 108, 0, 8, 32'h0000_0000), "ppm:testsrc");
     "throughput_64":
