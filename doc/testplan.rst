@@ -384,6 +384,29 @@ reset_random             five resets at random times while both directions    I 
                          through both directions
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
+format_dec_en_late       a full frame of 64 by 24 in slices of 64 by 6 with   I 3.3, I 3.5,
+                         25 % input over a committed single slice of 64 by    I 4.3, S1
+                         12 at the same base, and DEC_EN set once slice row
+                         0 has all its responses and row 1 its first write.
+                         FMT_HOLD set and DEC_BUSY clear in every poll until
+                         ENC_DONE, and only the new frame decoded
+format_dec_en_clear      frames of 1920 by 16 in slices of 1920 by 2 decoded  I 3.3, I 3.5,
+                         at a third of the output rate, and a frame in one    I 4.3, S1
+                         slice row of 1920 by 16 sent with DEC_EN set while
+                         the decoder reads slice row 1, DEC_EN cleared 30
+                         clocks after the SOF. STATUS 0xE and FMT_HOLD in
+                         every poll while the SOF waits, the SOF taken after
+                         the decoder's last beat, the running frame wholly
+                         old, then DEC_EN set with FMT_HOLD and no DEC_BUSY
+                         until ENC_DONE, and the new frame decoded
+format_dec_en_early      ``format_dec_en_clear`` with DEC_EN cleared just     I 3.3, I 3.5,
+                         before the SOF, while the decoder still runs its     I 4.3, S1
+                         frame
+format_hold_status       a 64 by 6 frame whose decoding waits at its first    I 3.5, I 4.3
+                         beat with the panel not ready, and a 128 by 6 frame
+                         sent after it. STATUS 0xE 50 clocks after the SOF,
+                         which is not taken, FMT_HOLD in every poll until
+                         ENC_DONE, and both frames decoded
 concurrent               three full frames back to back while the decoder     I 3.5, R5, S2,
                          runs, every slice row of every decoded frame from    S3
                          one of them or from the memory before, the last
