@@ -312,7 +312,7 @@ constexpr size_t kMaxCandidates = 8;
 
 std::vector<std::shared_ptr<DecodeExpect>> candidates;
 int next_candidate = 1;
-int next_group = 0;
+constexpr int kGroups = 64;  // bits of a group mask
 
 struct DecodeFrame {
   bool open = false;
@@ -541,7 +541,7 @@ void check_output_frame(const Image& frame, uint64_t first_cycle, uint64_t last_
     }
 
   bool newest = false;
-  for (int group = 0; group < next_group; ++group) {
+  for (int group = 0; group < kGroups; ++group) {
     bool dims = false;
     for (const auto& candidate : candidates)
       if (candidate->group == group && candidate->cfg.frame_w == frame.width &&
@@ -916,10 +916,15 @@ extern "C" int tb_dec_expect(int clear) {
     }
   }
 
+  // A new format takes the lowest group that no candidate holds, which keeps
+  // every group inside the mask however often the candidates are cleared.
+  uint64_t used = 0;
   candidate->group = -1;
-  for (const auto& other : candidates)
+  for (const auto& other : candidates) {
+    used |= 1ull << other->group;
     if (same_format(other->cfg, cfg)) candidate->group = other->group;
-  if (candidate->group < 0) candidate->group = next_group++;
+  }
+  if (candidate->group < 0) candidate->group = __builtin_ctzll(~used);
   if (candidates.size() >= kMaxCandidates) candidates.erase(candidates.begin());
   candidates.push_back(candidate);
   allow_reads(cfg.fm_base, uint32_t(size));
