@@ -258,17 +258,17 @@ decoder entered it.
 1.7 Assertions and watchdog
 ---------------------------
 
-The assertions are listed in the following table. The reset assertion is in
-``tb`` and the others are bound into ``sch_top``. A failed assertion counts as
-a failed check of the test. The design's own bound checkers stay active, and a
-failure of one makes the simulator exit non-zero, which fails the test even
-where the testbench's own checks passed.
+The assertions are listed in the following table. They are bound into
+``sch_top``. A failed assertion counts as a failed check of the test. The
+design's own bound checkers stay active, and a failure of one makes the
+simulator exit non-zero, which fails the test even where the testbench's own
+checks passed.
 
 =======================  ======================================================
 Assertion                Property
 =======================  ======================================================
-Quiet in reset           from the second clock of a reset, every valid and ready
-                         output, ``pready`` and ``irq`` are low
+Quiet in reset           from the first clock in which ``rst_n`` is low, every
+                         valid and ready output, ``pready`` and ``irq`` are low
 Known outputs            out of reset, no valid, ready or ``irq`` output is
                          unknown, nor ``prdata`` and ``pslverr`` during an access
 ``pready``               high whenever ``rst_n`` is high
@@ -278,8 +278,13 @@ Known payload            no address, control, strobe or stream bit is unknown
                          while its valid is high (write data is not judged)
 =======================  ======================================================
 
-The first clock of a reset is excluded, because the block resets on the first
-edge with ``rst_n`` low and the memory model resets on the same edge. The
+Quiet in reset samples the outputs just before each rising edge, where a
+sink takes them, and at each falling edge. An output that still shows its
+value from before the reset in the first clock with ``rst_n`` low therefore
+fails it. A one-clock reset ends at the edge that samples ``rst_n`` low, and
+the disable condition of a property sees ``rst_n`` high again at that edge.
+Valid held therefore starts only at an edge that samples ``rst_n`` high, so it
+never compares the reset state with the state from before the reset. The
 watchdog ends a test after 3,000,000 clocks, or after the limit of a
 throughput test, and names what the test was waiting for. Every wait on a
 register has its own limit as well.

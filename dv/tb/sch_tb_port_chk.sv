@@ -62,6 +62,43 @@ module sch_tb_port_chk
   assign w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
   assign m_axis_payload = {m_axis_tdata, m_axis_tuser};
 
+  localparam string OutputNames[9] = '{
+      "irq",
+      "pready",
+      "m_axi_rready",
+      "m_axi_arvalid",
+      "m_axi_bready",
+      "m_axi_wvalid",
+      "m_axi_awvalid",
+      "m_axis_tvalid",
+      "s_axis_tready"
+  };
+
+  function automatic string quiet_failure(string place, logic [8:0] value);
+    string text;
+    text = {"valid, ready or irq output not low ", place, " in reset:"};
+    for (int index = 8; index >= 0; index--) begin
+      if (value[index] !== 1'b0)
+        text = $sformatf("%s %s=%b", text, OutputNames[index], value[index]);
+    end
+    return text;
+  endfunction
+
+  // ===========================================================================
+  // Quiet in reset
+  // ===========================================================================
+
+  // The outputs are sampled before the rising edge, as a sink takes them, and
+  // at the falling edge, so a flop that still shows its value from before
+  // rst_n fell is caught in the first clock of a reset.
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> handshakes == '0)
+  else tb_fail(quiet_failure("at a clock edge", $sampled(handshakes)));
+
+  a_quiet_mid_clock :
+  assert property (@(negedge clk) !rst_n |-> handshakes == '0)
+  else tb_fail(quiet_failure("inside a clock", $sampled(handshakes)));
+
   // ===========================================================================
   // Known values out of reset
   // ===========================================================================
@@ -82,30 +119,34 @@ module sch_tb_port_chk
   // Valid held until ready, payload stable
   // ===========================================================================
 
+  // Each antecedent samples rst_n as well, because the disable condition
+  // already sees rst_n high again at the edge that ends a one-clock reset. An
+  // attempt started there would judge the reset state against the state from
+  // before the reset.
   a_aw_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+    rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       aw_payload
   ))
   else tb_fail("AW valid or payload changed before ready");
 
   a_w_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+    rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       w_payload
   ))
   else tb_fail("W valid or payload changed before ready");
 
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+    rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       ar_payload
   ))
   else tb_fail("AR valid or payload changed before ready");
 
   a_m_axis_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+    rst_n && m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_payload
   ))
   else tb_fail("m_axis valid or payload changed before ready");

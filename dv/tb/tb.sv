@@ -191,22 +191,6 @@ module tb #(
   end
 
   // ===========================================================================
-  // Outputs in reset
-  // ===========================================================================
-
-  // The outputs are judged from the second clock of a reset on, as the first
-  // edge with rst_n low is the one that resets the block.
-  logic reset_held = 1'b0;
-
-  always @(posedge clk) reset_held <= !rst_n;
-
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && reset_held |->
-    !(s_axis_tready || m_axis_tvalid || m_axi_awvalid || m_axi_wvalid || m_axi_bready ||
-      m_axi_arvalid || m_axi_rready || pready || irq))
-  else tb_fail("a valid, ready or irq output is high during reset");
-
-  // ===========================================================================
   // Stream and memory models, called every clock
   // ===========================================================================
 
