@@ -387,6 +387,14 @@ partial_random           six windows of random shape, the narrow last slice   I 
 reset_random             five resets at random times while both directions    I 3.7
                          run, each followed by the reset values and a frame
                          through both directions
+reset_pulse              24 resets while both directions run, in 256x16       I 3.7
+                         frames of 128x8 slices at 8 bpp, each in the clock
+                         after a W beat with a write burst open, an R beat
+                         with a read burst open or a pixel beat inside a
+                         decoded frame, in turn. Every sixth reset lasts two
+                         to six clocks and the others one. Each is followed
+                         by the checks of ``reset`` in the first clock, the
+                         reset values and a frame through both directions
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
 concurrent               three full frames back to back while the decoder     I 3.5, R5, S2,

@@ -868,25 +868,39 @@ endtask
 // Reset in traffic
 // =============================================================================
 
-// Resets the block and the models, with an APB read of ID and a stream beat
-// already offered in the first clock after reset. The beat is left over, so
-// the next frame raises IN_DROP.
-task automatic reset_with_access();
-  rst_n <= 1'b0;
-  wait_cycles(3);
-  tb_reset_models();
-  ctrl_value = '0;
-  enc_count  = 0;
-  dec_base   = tb_panel_frames();
-  tb_src_junk(1, 5);
+// Setup phase of an APB read of ID
+task automatic apb_setup_id();
   psel    <= 1'b1;
   penable <= 1'b0;
   pwrite  <= 1'b0;
   paddr   <= RegId;
   pstrb   <= 4'h0;
+endtask
+
+// Resets the block and the models for the given number of clocks, with an
+// APB read of ID and a stream beat already offered in the first clock after
+// reset. The beat is left over, so the next frame raises IN_DROP.
+task automatic reset_with_access(input int clocks = 4);
+  rst_n <= 1'b0;
+  if (clocks == 1) apb_setup_id();
+
+  // The models are reset at the falling edge. They have taken the last edge
+  // before the reset by then, and the source loads the left-over beat at the
+  // first edge in it, so the beat is offered after a one-clock reset too.
+  @(negedge clk);
+  tb_reset_models();
+  ctrl_value = '0;
+  enc_count  = 0;
+  dec_base   = tb_panel_frames();
+  tb_src_junk(1, 5);
+  if (clocks > 1) begin
+    wait_cycles(clocks - 1);
+    apb_setup_id();
+  end
   @(posedge clk);
   rst_n   <= 1'b1;
   penable <= 1'b1;
+
   @(posedge clk);
   expect_true("pready is high in the first clock after reset", pready === 1'b1);
   void'(expect_equal("ID read in the first clock after reset", prdata, IdValue));
@@ -1033,6 +1047,110 @@ task automatic test_reset_random();
     check_reset_values();
     encode_decode(cfg, "ppm:testsrc");
   end
+endtask
+
+// =============================================================================
+// Short resets in traffic
+// =============================================================================
+
+localparam int PulseRounds = 24;
+localparam int TransferWait = 4000;
+
+typedef enum int {
+  TransferWrite,
+  TransferRead,
+  TransferPixel
+} transfer_e;
+
+// Waits for a clock in which a transfer of the given kind is taken, judged at
+// the falling edge, and returns at the next rising edge. A reset started
+// there falls in the clock after the transfer. A pixel counts only inside a
+// decoded frame, so never the SOF beat. The open bursts are counted at the
+// same falling edge.
+task automatic wait_transfer(input transfer_e kind, output bit found, output int writes_open,
+                             output int reads_open);
+  found = 1'b0;
+  for (int count = 0; count < TransferWait && !found; count++) begin
+    @(negedge clk);
+    case (kind)
+      TransferWrite: found = m_axi_wvalid && m_axi_wready;
+      TransferRead:  found = m_axi_rvalid && m_axi_rready;
+      default:       found = m_axis_tvalid && m_axis_tready && tb_panel_busy() != 0;
+    endcase
+  end
+  writes_open = tb_axi_stat(StatWritesOpen);
+  reads_open  = tb_axi_stat(StatReadsOpen);
+  @(posedge clk);
+endtask
+
+// Resets of one clock, and every sixth of two to six, while the encoder
+// writes, the decoder reads and the panel takes pixels. Each is followed by
+// the checks of the first clock, the reset values and a frame through both
+// directions.
+task automatic test_reset_pulse();
+  tb_cfg_t   cfg;
+  string     images      [$];
+  transfer_e kind;
+  bit        found;
+  int        id;
+  int        clocks;
+  int        writes_open;
+  int        reads_open;
+  int        with_writes;
+  int        with_reads;
+  int        with_pixels;
+  int        longer;
+  images = '{"ppm:glyphs", "ppm:drawtext", "mixed", "ppm:zoneplate"};
+  cfg = cfg_make(256, 16, 128, 8, 0, 8, 32'h0060_0000);
+  with_writes = 0;
+  with_reads = 0;
+  with_pixels = 0;
+  longer = 0;
+  configure(cfg);
+  encode_image("ppm:testsrc");
+
+  for (int round = 0; round < PulseRounds; round++) begin
+    kind   = transfer_e'(round % 3);
+    clocks = round % 6 == 5 ? int'($urandom_range(2, 6)) : 1;
+
+    // Both directions run
+    void'(tb_dec_expect(1));
+    id = tb_src_frame(images[round%images.size()], int'($urandom()), FaultNone, 0, 0, 0);
+    void'(tb_dec_expect_frame(id, 0));
+    set_ctrl(1'b1, 1'b1, 1'b0);
+    wait_cycles(int'($urandom_range(20, 800)));
+    waiting_for = "a transfer to reset in";
+    wait_transfer(kind, found, writes_open, reads_open);
+    tb_note($sformatf(
+            "reset %0d of %0d clocks after a %s transfer at cycle %0d, %0d writes and %0d reads open",
+            round,
+            clocks,
+            kind.name(),
+            cycle,
+            writes_open,
+            reads_open
+            ));
+    expect_true($sformatf("reset %0d found a %s transfer", round, kind.name()), found);
+    if (kind == TransferWrite && found && writes_open > 0) with_writes++;
+    if (kind == TransferRead && found && reads_open > 0) with_reads++;
+    if (kind == TransferPixel && found) with_pixels++;
+    if (clocks > 1) longer++;
+    reset_with_access(clocks);
+    check_reset_values();
+
+    // Recovery
+    configure(cfg);
+    encode_image(images[(round+1)%images.size()]);
+    decode(1);
+  end
+
+  expect_true($sformatf("%0d resets hit open write bursts", with_writes),
+              with_writes == PulseRounds / 3);
+  expect_true($sformatf("%0d resets hit open read bursts", with_reads),
+              with_reads == PulseRounds / 3);
+  expect_true($sformatf("%0d resets hit a decoded frame", with_pixels),
+              with_pixels == PulseRounds / 3);
+  expect_true($sformatf("%0d resets were longer than one clock", longer), longer > 0);
 endtask
 
 // Windows of random shape in random small configurations
@@ -1808,6 +1926,7 @@ task automatic run_test();
     "partial": test_partial();
     "partial_random": test_partial_random();
     "reset_random": test_reset_random();
+    "reset_pulse": test_reset_pulse();
     "format_change": test_format_change();
     "concurrent": test_concurrent();
     "dec_wait": test_dec_wait();
