@@ -395,6 +395,14 @@ reset_pulse              24 resets while both directions run, in 256x16       I 
                          to six clocks and the others one. Each is followed
                          by the checks of ``reset`` in the first clock, the
                          reset values and a frame through both directions
+reset_zero_fill          a 104x8 frame of one slice at 8 bpp encoded, then    I 3.7
+                         CTRL = 0x3 and two flat frames back to back, with a
+                         one-clock reset 60 to 130 clocks after the last
+                         input beat, every second clock in turn, while the
+                         mux writes the zero fill of the slice row. Each is
+                         followed by the checks of ``reset`` in the first
+                         clock and a frame through both directions, and at
+                         least three resets must find a write open
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
 concurrent               three full frames back to back while the decoder     I 3.5, R5, S2,

@@ -1153,6 +1153,59 @@ task automatic test_reset_pulse();
   expect_true($sformatf("%0d resets were longer than one clock", longer), longer > 0);
 endtask
 
+// One-clock resets swept over the clocks after the last input beat of two
+// flat frames, in a single 104x8 slice at 8 bpp. The slice region is mostly
+// zero fill, which the mux writes in this window. Each reset is followed by
+// the checks of the first clock and a frame through both directions.
+localparam int FillFirst = 60;
+localparam int FillLast = 130;
+localparam int FillStep = 2;
+
+task automatic test_reset_zero_fill();
+  tb_cfg_t cfg;
+  int      frames      [2];
+  int      last_beat;
+  int      writes_open;
+  int      with_writes;
+  cfg = cfg_make(104, 8, 104, 8, 0, 8, 32'h0070_0000);
+  with_writes = 0;
+
+  for (int offset = FillFirst; offset <= FillLast; offset += FillStep) begin
+    configure(cfg);
+    encode_image("ppm:testsrc");
+    void'(tb_dec_expect(1));
+    set_ctrl(1'b1, 1'b1, 1'b0);
+    foreach (frames[index]) begin
+      frames[index] = tb_src_frame("flat", int'($urandom()), FaultNone, 0, 0, 0);
+      void'(tb_dec_expect_frame(frames[index], 0));
+    end
+
+    // rst_n is sampled low at the edge offset clocks after the last beat.
+    waiting_for = "the last beat of the second flat frame";
+    do @(negedge clk); while (tb_src_frame_cycle(frames[1], 1) < 0);
+    last_beat = tb_src_frame_cycle(frames[1], 1);
+    while (tb_cycle() < last_beat + offset - 2) @(negedge clk);
+    writes_open = tb_axi_stat(StatWritesOpen);
+    if (m_axi_awvalid || m_axi_wvalid || writes_open > 0) with_writes++;
+    tb_note($sformatf(
+            "reset %0d clocks after the last beat, %0d writes open, awvalid %b, wvalid %b",
+            offset,
+            writes_open,
+            m_axi_awvalid,
+            m_axi_wvalid
+            ));
+    @(posedge clk);
+    reset_with_access(1);
+
+    configure(cfg);
+    encode_image("ppm:drawtext");
+    decode(1);
+  end
+
+  expect_true($sformatf("%0d resets hit the writes after the last beat", with_writes),
+              with_writes >= 3);
+endtask
+
 // Windows of random shape in random small configurations
 task automatic test_partial_random();
   tb_cfg_t full;
@@ -1927,6 +1980,7 @@ task automatic run_test();
     "partial_random": test_partial_random();
     "reset_random": test_reset_random();
     "reset_pulse": test_reset_pulse();
+    "reset_zero_fill": test_reset_zero_fill();
     "format_change": test_format_change();
     "concurrent": test_concurrent();
     "dec_wait": test_dec_wait();
