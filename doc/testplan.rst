@@ -267,17 +267,17 @@ decoder entered it.
 1.7 Assertions and watchdog
 ---------------------------
 
-The assertions are listed in the following table. The reset assertion is in
-``tb`` and the others are bound into ``sch_top``. A failed assertion counts as
-a failed check of the test. The design's own bound checkers stay active, and a
-failure of one makes the simulator exit non-zero, which fails the test even
-where the testbench's own checks passed.
+The assertions are listed in the following table. They are bound into
+``sch_top``. A failed assertion counts as a failed check of the test. The
+design's own bound checkers stay active, and a failure of one makes the
+simulator exit non-zero, which fails the test even where the testbench's own
+checks passed.
 
 =======================  ======================================================
 Assertion                Property
 =======================  ======================================================
-Quiet in reset           from the second clock of a reset, every valid and ready
-                         output, ``pready`` and ``irq`` are low
+Quiet in reset           from the first clock in which ``rst_n`` is low, every
+                         valid and ready output, ``pready`` and ``irq`` are low
 Known outputs            out of reset, no valid, ready or ``irq`` output is
                          unknown, nor ``prdata`` and ``pslverr`` during an access
 ``pready``               high whenever ``rst_n`` is high
@@ -287,8 +287,13 @@ Known payload            no address, control, strobe or stream bit is unknown
                          while its valid is high (write data is not judged)
 =======================  ======================================================
 
-The first clock of a reset is excluded, because the block resets on the first
-edge with ``rst_n`` low and the memory model resets on the same edge. The
+Quiet in reset samples the outputs just before each rising edge, where a
+sink takes them, and at each falling edge. An output that still shows its
+value from before the reset in the first clock with ``rst_n`` low therefore
+fails it. A one-clock reset ends at the edge that samples ``rst_n`` low, and
+the disable condition of a property sees ``rst_n`` high again at that edge.
+Valid held therefore starts only at an edge that samples ``rst_n`` high, so it
+never compares the reset state with the state from before the reset. The
 watchdog ends a test after 3,000,000 clocks, or after the limit of a
 throughput test, and names what the test was waiting for. Every wait on a
 register has its own limit as well.
@@ -392,6 +397,22 @@ partial_random           six windows of random shape, the narrow last slice   I 
 reset_random             five resets at random times while both directions    I 3.7
                          run, each followed by the reset values and a frame
                          through both directions
+reset_pulse              24 resets while both directions run, in 256x16       I 3.7
+                         frames of 128x8 slices at 8 bpp, each in the clock
+                         after a W beat with a write burst open, an R beat
+                         with a read burst open or a pixel beat inside a
+                         decoded frame, in turn. Every sixth reset lasts two
+                         to six clocks and the others one. Each is followed
+                         by the checks of ``reset`` in the first clock, the
+                         reset values and a frame through both directions
+reset_zero_fill          a 104x8 frame of one slice at 8 bpp encoded, then    I 3.7
+                         CTRL = 0x3 and two flat frames back to back, with a
+                         one-clock reset 60 to 130 clocks after the last
+                         input beat, every second clock in turn, while the
+                         mux writes the zero fill of the slice row. Each is
+                         followed by the checks of ``reset`` in the first
+                         clock and a frame through both directions, and at
+                         least three resets must find a write open
 format_change            a full frame in a new format set while the decoder   I 3.5, S1
                          runs, FMT_HOLD seen, every frame wholly old or new
 format_dec_en_late       a full frame of 64 by 24 in slices of 64 by 6 with   I 3.3, I 3.5,
