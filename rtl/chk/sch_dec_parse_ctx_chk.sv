@@ -73,7 +73,7 @@ module sch_dec_parse_ctx_chk
 
   a_capture_after_read :
   assert property (@(posedge clk) disable iff (!rst_n || frame_init) capture |-> $past(
-      ram_en && !ram_we
+      rst_n && ram_en && !ram_we
   ))
   else $error("%m: a capture without a read before it");
 

@@ -103,9 +103,11 @@ module sch_decide_chk
         recon_last <= recon_now;
       end
 
+      // The copies are not reset, so the clock after a reset is left out.
       a_payload_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) at4 |->
-          code_now === code_last && recon_now === recon_last)
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) && at4 |-> code_now === code_last && recon_now === recon_last)
       else $error("%m: payload of candidate %0d changed between offsets 3 and 4", index);
     end else begin : g_absent
       a_no_retire :

@@ -175,7 +175,11 @@ module sch_enc_nbr_chk
 
   // The predictor's second stage reads the line pair above again.
   a_pred_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pred_loaded |-> $stable(pred_above))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && pred_loaded |-> $stable(
+      pred_above
+  ))
   else $error("%m: line pair above changed under the predictor");
 
   a_geometry_settled :

@@ -246,7 +246,11 @@ module sch_ev_dpcm_chk
 
   // The result picks its hypothesis from the decision seen at offset 4.
   a_decision_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) at[5] |-> last_dpcm == $past(last_dpcm))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && at[5] |-> last_dpcm == $past(
+      last_dpcm
+  ))
   else $error("%m: decision of the block before changed between offsets 4 and 5");
 
   a_cost_sum :

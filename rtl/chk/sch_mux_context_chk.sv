@@ -45,7 +45,9 @@ module sch_mux_context_chk
   else $error("%m: a job started while the previous one was still running");
 
   a_capture_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> $past(ram_en && !ram_we))
+  assert property (@(posedge clk) disable iff (!rst_n) capture |-> $past(
+      rst_n && ram_en && !ram_we
+  ))
   else $error("%m: a capture without a read before it");
 
   a_job_bank_quiet :

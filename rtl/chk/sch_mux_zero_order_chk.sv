@@ -128,9 +128,15 @@ module sch_mux_zero_order_chk
     $error("%m: zero fill ends at beat %0d of %0d", offer.beat + BeatOffW'(offer.len), slice_beats);
 
   // The fill lengths are worked out from the slice size, and the queue proof
-  // assumes it, so it must hold while anything is queued.
+  // assumes it, so it must hold while anything is queued. The clock after a
+  // reset is left out, because the reset empties the queue and may change the
+  // size while $past still sees the queue busy.
   a_slice_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(idle) |-> $stable(slice_beats))
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && !idle
+  ) |-> $stable(
+      slice_beats
+  ))
   else $error("%m: slice size changed while the zero queue was busy");
 
   a_no_repeat :
