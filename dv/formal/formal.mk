@@ -67,10 +67,11 @@ TEST_sva_fm_agent_random_2     = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_a
 TEST_sva_fm_agent_random_start = $(call sim_cmd,$(FORMAL_AGENT_TB_LIST),sch_fm_agent_tb,54,MODE=0,sch_fm_agent)
 
 # Units whose FIFOs the order checker watches in their own benches
-UNIT_TESTS += sva_mux_random_1 sva_dec_parse_small sva_ingest_basic sva_decide_all \
-  sva_dec_out_small sva_loop_mixed
+UNIT_TESTS += sva_mux_random_1 sva_mux_fill_reset sva_dec_parse_small sva_ingest_basic \
+  sva_decide_all sva_dec_out_small sva_loop_mixed
 
 TEST_sva_mux_random_1    = $(call sim_cmd,$(FORMAL_DIR)/sch_mux_order_tb.f,sch_mux_tb,71,SCENARIO=0 FRAMES=16)
+TEST_sva_mux_fill_reset  = $(call sim_cmd,$(FORMAL_DIR)/sch_mux_order_tb.f,sch_mux_tb,85,SCENARIO=17 FRAMES=8)
 TEST_sva_dec_parse_small = $(call sim_cmd,$(FORMAL_DIR)/sch_dec_parse_order_tb.f,sch_dec_parse_tb,72,$(DEC_PARSE_SMALL))
 TEST_sva_ingest_basic    = $(call sim_cmd,$(FORMAL_DIR)/sch_ingest_order_tb.f,sch_ingest_tb,73,SCENARIO=0)
 TEST_sva_decide_all      = $(call sim_cmd,$(FORMAL_DIR)/sch_decide_order_tb.f,sch_decide_tb,74,)

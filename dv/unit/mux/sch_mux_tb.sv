@@ -32,6 +32,7 @@ module sch_mux_tb
   localparam int ScenarioChromaShort = 14;
   localparam int ScenarioZeroPace = 15;
   localparam int ScenarioChromaMinHeader = 16;
+  localparam int ScenarioFillReset = 17;
 
   localparam int ErrorLimit = 10;
   localparam int QuietLimit = 20000;
@@ -109,6 +110,7 @@ module sch_mux_tb
   int gap_percent = 0;
   int reset_odds = 0;
   bit reset_armed = 1'b0;
+  bit fill_armed = 1'b0;
   bit offer_first = 1'b0;
 
   class frame_plan;
@@ -275,6 +277,17 @@ module sch_mux_tb
         last_w = 24;
         sr = 2;
       end
+      ScenarioFillReset: begin
+        // one slice per row that codes to little, so that every row ends in
+        // a long zero fill
+        depth = 8;
+        bpp = 8;
+        slice_w = 104;
+        slice_h = 8;
+        spr = 1;
+        last_w = 104;
+        sr = $urandom_range(2, 1);
+      end
       default: ;
     endcase
     // frames are 64 to 1920 pixels wide
@@ -311,6 +324,10 @@ module sch_mux_tb
         mix.weight[ProfileSparse] = 2;
         mix.weight[ProfileTypical] = 1;
         mix.spend = 0.6;
+      end
+      ScenarioFillReset: begin
+        foreach (mix.weight[p]) mix.weight[p] = 0;
+        mix.weight[ProfileSparse] = 1;
       end
       ScenarioChromaMinHeader: begin
         foreach (mix.weight[p]) mix.weight[p] = 0;
@@ -516,6 +533,7 @@ module sch_mux_tb
     if (drive_frame > 0) drive_frame--;
     frames_done++;
     reset_armed = reset_odds != 0;
+    fill_armed  = SCENARIO == ScenarioFillReset;
     if (frames.size() != 0) start_checking();
   endfunction
 
@@ -918,6 +936,16 @@ module sch_mux_tb
         offer_step();
         first_offers++;
       end
+    end else if (fill_armed && wr_if.cmd_valid && wr_if.cmd_type == WrZero &&
+                 $urandom() % 4 == 0) begin
+      // One clock of reset while a zero fill is offered. The slice size is
+      // noise in that clock, which the block must ignore in reset.
+      fill_armed = 1'b0;
+      reset_left = 1;
+      rst_n = 1'b0;
+      resets++;
+      scramble_step();
+      cfg_if.fmt.slice_beats = BeatOffW'($urandom());
     end else if (reset_armed && $urandom() % reset_odds == 0) begin
       // at most one reset until the next frame completes
       reset_armed = 1'b0;
@@ -1010,6 +1038,7 @@ module sch_mux_tb
   int context_reads = 0;
   int context_resets = 0;
   int segment_resets = 0;
+  int fill_resets = 0;
 
   bit reset_before = 1'b1;
 
@@ -1018,6 +1047,9 @@ module sch_mux_tb
     if (!rst_n && !reset_before) begin
       if (u_dut.u_context.engine != u_dut.u_context.EngineIdle) context_resets++;
       if (u_dut.u_context.run_open) segment_resets++;
+      if (u_dut.u_zero.active && u_dut.u_zero.chunk.entry.kind == sch_mux_pkg::ZeroFill) begin
+        fill_resets++;
+      end
     end
     reset_before = !rst_n;
   end
@@ -1135,6 +1167,7 @@ module sch_mux_tb
     else if (SCENARIO == ScenarioContextReset) reset_odds = 400;
     else if (SCENARIO == ScenarioRandom) reset_odds = 20000;
     reset_armed = reset_odds != 0;
+    fill_armed = SCENARIO == ScenarioFillReset;
 
     rst_n = 1'b0;
     step_if.valid = 1'b0;
@@ -1213,8 +1246,9 @@ module sch_mux_tb
     $display(
         "context store: %0d words written, %0d read, %0d cycles with a step waiting for its context",
         context_writes, context_reads, context_misses);
-    $display("resets: %0d inside a segment, %0d during a context write-back or load",
-             segment_resets, context_resets);
+    $display(
+        "resets: %0d inside a segment, %0d during a context write-back or load, %0d in a zero fill",
+        segment_resets, context_resets, fill_resets);
     $display("context checks: %0d bank-clocks of open columns, %0d stale banks, %0d stale reads",
              context_checks, stale_banks, stale_reads);
     if (context_writes != 0 && context_checks == 0) fail("no bank of an open column was checked");
@@ -1226,6 +1260,9 @@ module sch_mux_tb
     if (SCENARIO == ScenarioReset && segment_resets == 0) fail("no reset came inside a segment");
     if (SCENARIO == ScenarioContextReset && context_resets == 0) begin
       fail("no reset came during a context write-back or load");
+    end
+    if (SCENARIO == ScenarioFillReset && fill_resets < FRAMES / 2) begin
+      fail($sformatf("only %0d resets came in a zero fill", fill_resets));
     end
 
     // Co completes nearly two words a step here, and a step must still be

@@ -7,7 +7,7 @@ MUX_TB_LIST := dv/unit/mux/sch_mux_tb.f
 UNIT_TESTS += mux_random_1 mux_random_2 mux_random_3 mux_random_no10 mux_narrow mux_narrow_8bit \
   mux_long mux_tiny mux_reset mux_large mux_back_to_back mux_skew mux_overrun mux_small_queues \
   mux_rows mux_context mux_job_reset mux_chroma mux_chroma_short mux_zero_pace mux_random_start \
-  mux_verilator mux_chroma_min_header
+  mux_verilator mux_chroma_min_header mux_fill_reset
 
 TEST_mux_random_1     = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,61,SCENARIO=0 FRAMES=16)
 TEST_mux_random_2     = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,62,SCENARIO=0 FRAMES=16)
@@ -30,5 +30,6 @@ TEST_mux_chroma       = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,80,SCENARIO=13 
 TEST_mux_chroma_short = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,81,SCENARIO=14 FRAMES=4)
 TEST_mux_zero_pace    = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,82,SCENARIO=15 FRAMES=3)
 TEST_mux_chroma_min_header = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,83,SCENARIO=16 FRAMES=4)
+TEST_mux_fill_reset   = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,84,SCENARIO=17 FRAMES=8)
 TEST_mux_random_start = $(call sim_cmd,$(MUX_TB_LIST),sch_mux_tb,74,SCENARIO=4 FRAMES=8,sch_mux)
 TEST_mux_verilator    = $(call verilator_cmd,$(MUX_TB_LIST),sch_mux_tb,75,SCENARIO=0 FRAMES=8,mux)
