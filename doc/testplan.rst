@@ -955,8 +955,9 @@ lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
 with the new checkers bound, as the tests ``sva_fifo_*`` and
 ``sva_fm_agent_*``, and one bench each of the mux, parser, ingest, decision,
 output and mode decision loop with the FIFO order checker bound, the mux's
-also with the zero queue checker. In
-simulation the tracker takes every push that finds it free.
+also with the zero queue checker. The mux bench runs there a second time
+(``sva_mux_fill_reset``) with a reset of one clock during a zero fill of
+every frame. In simulation the tracker takes every push that finds it free.
 
 ==================================  =====================================================
 Proof                               Concurrent assertions
@@ -1012,4 +1013,5 @@ The proofs have the following limits.
   the design, where the RAM wrapper places an SRAM macro that the proof has
   no model of. Its assumption that the slice size holds while the queue is
   not idle is asserted in simulation by ``a_slice_held`` of
-  ``sch_mux_zero_order_chk``.
+  ``sch_mux_zero_order_chk`` in every clock that follows a busy one, except
+  the clock after a reset, which empties the queue.
