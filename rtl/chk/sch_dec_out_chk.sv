@@ -38,8 +38,9 @@ module sch_dec_out_chk
   else $error("%m: pix ready high in reset");
 
   a_port_shared :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(write_grant && read_grant) && (!write_grant || write_room) && (!read_grant || read_ready))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !(write_grant && read_grant) && (!write_grant || write_room) && (!read_grant || read_ready))
   else $error("%m: ring access without room or data");
 
   // ===========================================================================
@@ -69,18 +70,21 @@ module sch_dec_out_chk
   end
 
   a_sof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid |-> tuser[TuserSof] == (column == 0 && line == 0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid |-> tuser[TuserSof] == (column == 0 && line == 0))
   else $error("%m: SOF %b at beat %0d of line %0d", tuser[TuserSof], column, line);
 
   a_eol :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid |-> tuser[TuserEol] == (column + 1 == beats_per_line))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid |-> tuser[TuserEol] == (column + 1 == beats_per_line))
   else $error("%m: EOL %b at beat %0d of line %0d", tuser[TuserEol], column, line);
 
   a_frame_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dec_frame_done == (beat && column + 1 == beats_per_line && line + 1 == 32'(frame_h)))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) dec_frame_done == (beat && column + 1 == beats_per_line && line + 1 == 32'(frame_h)))
   else $error("%m: dec_frame_done at beat %0d of line %0d", column, line);
 
   // ===========================================================================
@@ -115,14 +119,16 @@ module sch_dec_out_chk
   end
 
   a_first_row_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid && tuser[TuserSof] |-> rows_taken > rows_sent)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid && tuser[TuserSof] |-> rows_taken > rows_sent)
   else $error("%m: frame starts before its first block row is in");
 
   a_beat_after_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid |-> rows_taken > rows_sent
-          || (rows_taken == rows_sent && taken_col > column * PixelsPerBeat / BlockW))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid |-> rows_taken > rows_sent ||
+      (rows_taken == rows_sent && taken_col > column * PixelsPerBeat / BlockW))
   else $error("%m: beat %0d of line %0d ahead of its block", column, line);
 
   // ===========================================================================
@@ -167,14 +173,16 @@ module sch_dec_out_chk
 
   // both words of a block are written before either is read
   a_read_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_grant |-> rows_written > rows_read
-          || (rows_written == rows_read && written_words >= 2 * (read_col + 1)))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) read_grant |-> rows_written > rows_read ||
+      (rows_written == rows_read && written_words >= 2 * (read_col + 1)))
   else $error("%m: ring word read before its block was written");
 
   a_narrow_samples :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tvalid && !depth10 |-> (tdata & {PixelsPerBeat * 3{2'b11, 8'h00}}) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid && !depth10 |-> (tdata & {PixelsPerBeat * 3{2'b11, 8'h00}}) == '0)
   else $error("%m: 8-bit beat with upper sample bits set");
 
 endmodule

@@ -71,11 +71,13 @@ module sch_dec_parse_chk
   else $error("%m: frame start in reset");
 
   a_start_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_frame_start |-> dec_start_allow)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) dec_frame_start |-> dec_start_allow)
   else $error("%m: frame start without dec_start_allow");
 
   a_overrun_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(parse_overrun))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(parse_overrun))
   else $error("%m: parse_overrun unknown");
 
   // ===========================================================================
@@ -83,23 +85,27 @@ module sch_dec_parse_chk
   // ===========================================================================
 
   a_read_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_type == RdData |-> 32'(cmd_beat) + 32'(cmd_len) < 32'(slice_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_valid && cmd_type == RdData |-> 32'(cmd_beat) + 32'(cmd_len) < 32'(slice_beats))
   else $error("%m: read of beats %0d+%0d past %0d", cmd_beat, cmd_len, slice_beats);
 
   a_read_column :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_type == RdData |-> 32'(cmd_tag) < 32'(spr))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_valid && cmd_type == RdData |-> 32'(cmd_tag) < 32'(spr))
   else $error("%m: read tag %0d beyond %0d slices per row", cmd_tag, spr);
 
   a_read_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid |-> 32'(cmd_row) * 32'(slice_h) < 32'(frame_h))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_valid |-> 32'(cmd_row) * 32'(slice_h) < 32'(frame_h))
   else $error("%m: command for slice row %0d outside the frame", cmd_row);
 
   a_read_slice :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_type == RdData |-> 32'(cmd_slice) == 32'(cmd_row) * 32'(spr) + 32'(cmd_tag))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_valid && cmd_type == RdData |-> 32'(cmd_slice) == 32'(cmd_row) * 32'(spr) + 32'(cmd_tag))
   else $error("%m: slice %0d does not match row %0d column %0d", cmd_slice, cmd_row, cmd_tag);
 
   // ===========================================================================
@@ -126,17 +132,20 @@ module sch_dec_parse_chk
   end
 
   a_block_cost :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> blk_cost == length_sum)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> blk_cost == length_sum)
   else $error("%m: cost %0d is not the sum of lengths %0d", blk_cost, length_sum);
 
   a_block_header :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> header_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blk_valid |-> header_ok)
   else $error("%m: mode %0d with header length %0d", blk_code.mode, blk_code.hdr_len);
 
   a_block_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid |-> blk_tag.n < blk_tag.nb && blk_tag.col < blk_tag.slice_blocks
-                    && 32'(blk_tag.slice_col) < 32'(spr))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> blk_tag.n < blk_tag.nb && blk_tag.col < blk_tag.slice_blocks &&
+      32'(blk_tag.slice_col) < 32'(spr))
   else
     $error(
         "%m: block %0d of %0d, column %0d of %0d",
@@ -147,16 +156,16 @@ module sch_dec_parse_chk
     );
 
   a_block_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid |-> blk_tag.seg_last == (blk_tag.col == blk_tag.slice_blocks - 1'b1)
-                    && blk_tag.seg_first == (blk_tag.col == '0)
-                    && blk_tag.slice_last == (blk_tag.n == blk_tag.nb - 1'b1)
-                    && (!blk_tag.row_last || blk_tag.slice_last)
-                    && (!blk_tag.frame_last || blk_tag.row_last))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> blk_tag.seg_last == (blk_tag.col == blk_tag.slice_blocks - 1'b1) &&
+      blk_tag.seg_first == (blk_tag.col == '0) &&
+      blk_tag.slice_last == (blk_tag.n == blk_tag.nb - 1'b1) &&
+      (!blk_tag.row_last || blk_tag.slice_last) && (!blk_tag.frame_last || blk_tag.row_last))
   else $error("%m: inconsistent block flags");
 
   a_block_qp :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> blk_qp <= qp_top)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blk_valid |-> blk_qp <= qp_top)
   else $error("%m: block qp %0d above QP_MAX", blk_qp);
 
   // consecutive blocks follow the coding order of the frame
@@ -177,9 +186,10 @@ module sch_dec_parse_chk
   end
 
   a_block_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid && seen_block |-> (last_seg ?
-          blk_tag.col == '0 : blk_tag.col == last_col + 1'b1 && blk_tag.slice == last_slice))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid && seen_block |-> (last_seg ? blk_tag.col == '0 :
+                                  blk_tag.col == last_col + 1'b1 && blk_tag.slice == last_slice))
   else $error("%m: block out of order after slice %0d column %0d", last_slice, last_col);
 
 endmodule

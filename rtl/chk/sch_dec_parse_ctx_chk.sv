@@ -42,37 +42,47 @@ module sch_dec_parse_ctx_chk
   // ===========================================================================
 
   a_write_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) fire && segment_end |-> |write_hit)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fire && segment_end |-> |write_hit)
   else $error("%m: column %0d ended its segment without a bank", col);
 
   a_take_found :
-  assert property (@(posedge clk) disable iff (!rst_n) take && !source_fresh |-> |hit)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take && !source_fresh |-> |hit)
   else $error("%m: column %0d lost its bank before its segment started", source_col);
 
   a_one_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit) && $onehot0(write_hit))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $onehot0(
+      hit
+  ) && $onehot0(
+      write_hit
+  ))
   else $error("%m: more than one bank answers a column");
 
   for (genvar a = 0; a < BANKS; a++) begin : g_home
     for (genvar b = a + 1; b < BANKS; b++) begin : g_other
       a_home_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(ready[a] && ready[b] && home[a] == home[b]))
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) !(ready[a] && ready[b] && home[a] == home[b]))
       else $error("%m: banks %0d and %0d both hold column %0d", a, b, home[a]);
     end
   end
 
   a_written_bank_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) start && fire && segment_end
-      |-> !write_hit[victim])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) start && fire && segment_end |-> !write_hit[victim])
   else $error("%m: bank %0d was taken in the clock its segment-end context was written", victim);
 
   a_start_after_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !capture && !ram_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start |-> !capture && !ram_en)
   else $error("%m: a job started while the previous one was still running");
 
   a_capture_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n || frame_init) capture |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || frame_init) capture |-> $past(
       rst_n && ram_en && !ram_we
   ))
   else $error("%m: a capture without a read before it");
@@ -108,19 +118,22 @@ module sch_dec_parse_ctx_chk
   end
 
   a_load_open :
-  assert property (@(posedge clk) disable iff (!rst_n) load && !source_fresh
-      |-> shadow_valid[source_col])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) load && !source_fresh |-> shadow_valid[source_col])
   else $error("%m: column %0d loaded a context that no segment left", source_col);
 
   a_load_value :
-  assert property (@(posedge clk) disable iff (!rst_n) load && !source_fresh
-      |-> source == shadow[source_col])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) load && !source_fresh |-> source == shadow[source_col])
   else $error("%m: column %0d loaded a context other than the one its segment left", source_col);
 
   // The RAM has no reset, so a word is read only after this frame wrote it.
   a_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n || frame_init)
-      ram_en && !ram_we |-> written[ram_addr])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  ) || frame_init) ram_en && !ram_we |-> written[ram_addr])
   else $error("%m: context word %0d read before this frame wrote it", ram_addr);
 
 endmodule

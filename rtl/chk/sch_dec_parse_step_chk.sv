@@ -32,20 +32,21 @@ module sch_dec_parse_step_chk
   end
 
   a_funnel_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> clean)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fire |-> clean)
   else $error("%m: funnel holds bits past its fill");
 
   a_fill_bounds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> 32'(ctx_next.hdr_fill) < HdrMaxBits + WordW
-               && 32'(ctx_next.comp_fill[0]) < 32'(group_max) + WordW
-               && 32'(ctx_next.comp_fill[1]) < 32'(group_max) + WordW
-               && 32'(ctx_next.comp_fill[2]) < 32'(group_max) + WordW)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire |-> 32'(ctx_next.hdr_fill) < HdrMaxBits + WordW && 32'(ctx_next.comp_fill[0]) <
+      32'(group_max) + WordW && 32'(ctx_next.comp_fill[1]) < 32'(group_max) + WordW &&
+      32'(ctx_next.comp_fill[2]) < 32'(group_max) + WordW)
   else $error("%m: fill beyond the decoder model bound");
 
   a_slots_in_budget :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire |-> 32'(slots) * WordW <= 32'(ctx.bits_left))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fire |-> 32'(slots) * WordW <= 32'(ctx.bits_left))
   else $error("%m: slot taken past the slice budget");
 
   // ===========================================================================
@@ -88,7 +89,7 @@ module sch_dec_parse_step_chk
   end
 
   a_pulls_match_model :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> ctx.grant == model)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fire |-> ctx.grant == model)
   else
     $error(
         "%m: pulls %p at step %0d, the model gives %p",
@@ -108,7 +109,7 @@ module sch_dec_parse_step_chk
   // ===========================================================================
 
   a_block_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> block_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) block_valid |-> block_ready)
   else $error("%m: a parsed block found the block queue full");
 
 endmodule

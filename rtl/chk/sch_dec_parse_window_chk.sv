@@ -40,34 +40,39 @@ module sch_dec_parse_window_chk
 
   for (genvar c = 0; c < COLS; c++) begin : g_col
     a_window_room :
-    assert property (@(posedge clk) disable iff (!rst_n) alloc[c] - freed[c] <= window_lines)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) alloc[c] - freed[c] <= window_lines)
     else
       $error(
           "%m: column %0d holds %0d lines in a window of %0d", c, alloc[c] - freed[c], window_lines
       );
 
     a_landed_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        alloc[c] - landed[c] <= LinePtrW'(BufferLines))
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) alloc[c] - landed[c] <= LinePtrW'(BufferLines))
     else $error("%m: column %0d landed past its allocation", c);
   end
 
   a_no_stray_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_take |-> outstanding != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat_take |-> outstanding != '0)
   else $error("%m: read data beyond the requested beats");
 
   a_lookahead_capacity :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(lookahead_bytes[0]) <= LookaheadBytes && 32'(lookahead_bytes[1]) <= LookaheadBytes)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(lookahead_bytes[0]) <= LookaheadBytes && 32'(lookahead_bytes[1]) <= LookaheadBytes)
   else $error("%m: lookahead over capacity");
 
   a_consume_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(consume) * SlotBytes <= 32'(lookahead_bytes[Front]))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(consume) * SlotBytes <= 32'(lookahead_bytes[Front]))
   else $error("%m: %0d slots taken from %0d bytes", consume, lookahead_bytes[Front]);
 
   a_load_release_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_valid && release_valid))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(load_valid && release_valid))
   else $error("%m: lookahead loaded and released in one clock");
 
   // kept back buffer
@@ -81,8 +86,9 @@ module sch_dec_parse_window_chk
   assign load_start = {load_line, load_drop};
 
   a_kept_back_matches :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_skipped |-> back_busy && back_col == load_col && back_start == load_start)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) load_skipped |-> back_busy && back_col == load_col && back_start == load_start)
   else
     $error(
         "%m: kept lookahead of column %0d starts at byte %0d, the context at byte %0d",

@@ -27,37 +27,41 @@ module sch_dec_recon_above_chk #(
 );
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_issue && !rd_line |-> int'(q_alloc) < QueueCols)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rd_issue && !rd_line |-> int'(q_alloc) < QueueCols)
   else $error("%m: column read into a full queue");
 
   a_queue_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) q_count <= q_alloc)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) q_count <= q_alloc)
   else $error("%m: queue count %0d of %0d allocated", q_count, q_alloc);
 
   a_pop_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> q_count != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pop |-> q_count != '0)
   else $error("%m: window shifted from an empty queue");
 
   a_reader_idle_at_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      frame_start |-> !rd_active && !rd_line && q_alloc == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) frame_start |-> !rd_active && !rd_line && q_alloc == '0)
   else $error("%m: frame started with reads of the last frame left");
 
   a_read_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_issue && !rd_line |-> rd_written)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rd_issue && !rd_line |-> rd_written)
   else $error("%m: column read before its block was written");
 
   a_write_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) out_load |-> !wr_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) out_load |-> !wr_busy)
   else $error("%m: block finished while the last one was still being written");
 
   a_address :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_en |-> int'(ram_addr) < Words)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) ram_en |-> int'(ram_addr) < Words)
   else $error("%m: address %0d past the line store", ram_addr);
 
   a_leave_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) leave |-> aligned)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) leave |-> aligned)
   else $error("%m: block left before the window was aligned");
 
 endmodule

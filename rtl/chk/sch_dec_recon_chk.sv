@@ -49,24 +49,29 @@ module sch_dec_recon_chk
   else $error("%m: rec or bp_unsupported high in reset");
 
   a_rec_matches_pix :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid |-> pix_valid && rec_tag == pix_tag && rec_pix == pix_pix)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> pix_valid && rec_tag == pix_tag && rec_pix == pix_pix)
   else $error("%m: rec and pix disagree");
 
   a_rec_qp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid |-> (rec_mode == ModeMid ? rec_qp == qp_max(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> (rec_mode == ModeMid ? rec_qp == qp_max(
       depth10
   ) : (rec_mode == ModeTwo ? rec_qp == '0 : 1'b1)))
   else $error("%m: block qp %0d for mode %0d", rec_qp, rec_mode);
 
   a_bp_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bp_unsupported == (rec_valid && rec_mode == ModeBp && !SCH_HAS_BP))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bp_unsupported == (rec_valid && rec_mode == ModeBp && !SCH_HAS_BP))
   else $error("%m: bp_unsupported does not match the block");
 
   a_rec_known :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> !$isunknown(
       {rec_tag, rec_mode, rec_qp, rec_pix}
   ))
   else $error("%m: reconstruction carries unknown bits");
@@ -89,7 +94,7 @@ module sch_dec_recon_chk
   end
 
   a_rec_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> in_range)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_valid |-> in_range)
   else $error("%m: reconstructed sample out of range");
 
   // ===========================================================================
@@ -120,13 +125,15 @@ module sch_dec_recon_chk
   end
 
   a_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_flight <= MaxInFlight && (rec_valid -> in_flight != 0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_flight <= MaxInFlight && (rec_valid -> in_flight != 0))
   else $error("%m: %0d blocks in flight", in_flight);
 
   a_rec_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && in_flight != 0 |-> rec_tag == order[order_out])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid && in_flight != 0 |-> rec_tag == order[order_out])
   else $error("%m: block left out of order");
 
 endmodule

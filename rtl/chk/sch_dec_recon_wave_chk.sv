@@ -94,16 +94,21 @@ module sch_dec_recon_wave_chk
 
   // The saturated steps equal recon_pow2 only while its sum cannot wrap.
   a_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pre_take && pre_dpcm |-> pre_shift[0] <= 10 && pre_shift[1] <= 10 && pre_shift[2] <= 10)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) pre_take && pre_dpcm |-> pre_shift[0] <= 10 && pre_shift[1] <= 10 && pre_shift[2] <= 10)
   else $error("%m: DPCM shift above 10");
 
   a_line0_step :
-  assert property (@(posedge clk) disable iff (!rst_n) l0_valid && l0.dpcm |-> l0_out == l0_expect)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) l0_valid && l0.dpcm |-> l0_out == l0_expect)
   else $error("%m: line 0 pair %0d differs from the reference step", l0_pair);
 
   a_line1_step :
-  assert property (@(posedge clk) disable iff (!rst_n) l1_valid && l1.dpcm |-> l1_out == l1_expect)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) l1_valid && l1.dpcm |-> l1_out == l1_expect)
   else $error("%m: line 1 pair %0d differs from the reference step", l1.pair);
 
 endmodule

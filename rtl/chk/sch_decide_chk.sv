@@ -88,7 +88,7 @@ module sch_decide_chk
       // Payload hand-off: one retire per launched block, at
       // its offset 4, with code and reconstruction unchanged since offset 3.
       a_retire_at_offset :
-      assert property (@(posedge clk) disable iff (!rst_n) retire[index] == at4)
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) retire[index] == at4)
       else $error("%m: candidate %0d retired away from offset 4", index);
 
       sch_code_t code_now;
@@ -105,13 +105,15 @@ module sch_decide_chk
 
       // The copies are not reset, so the clock after a reset is left out.
       a_payload_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) $past(
           rst_n
       ) && at4 |-> code_now === code_last && recon_now === recon_last)
       else $error("%m: payload of candidate %0d changed between offsets 3 and 4", index);
     end else begin : g_absent
       a_no_retire :
-      assert property (@(posedge clk) disable iff (!rst_n) !retire[index])
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !retire[index])
       else $error("%m: absent candidate %0d retired", index);
     end
   end
@@ -139,19 +141,19 @@ module sch_decide_chk
   // ===========================================================================
 
   a_launch_held :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> loop_held)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) launch |-> loop_held)
   else $error("%m: launch without a DPCM block");
 
   a_launch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |=> !launch [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) launch |=> !launch [* 3])
   else $error("%m: launches closer than four clocks");
 
   a_dpcm_done :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_done == at6)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) loop_done == at6)
   else $error("%m: DPCM result not at offset 6");
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) at8 |-> 32'(out_count) < OUT_DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) at8 |-> 32'(out_count) < OUT_DEPTH)
   else $error("%m: code queue full at a push");
 
   // Slots from the head, in queue order
@@ -160,13 +162,17 @@ module sch_decide_chk
   endfunction
 
   a_slot_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) at4 |-> slot_distance(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at4 |-> slot_distance(
       int'(stage_pointer), int'(read_pointer)
   ) >= int'(out_count))
   else $error("%m: code of W staged into slot %0d, which the coder may read", stage_pointer);
 
   a_slot_pushed :
-  assert property (@(posedge clk) disable iff (!rst_n) at8 |-> slot_distance(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at8 |-> slot_distance(
       int'(write_pointer), int'(read_pointer)
   ) == int'(out_count) && write_pointer != stage_pointer)
   else $error("%m: slot %0d counted out of order", write_pointer);
@@ -239,24 +245,30 @@ module sch_decide_chk
 
   for (genvar scenario = 0; scenario < 2; scenario++) begin : g_scenario
     a_one_other :
-    assert property (@(posedge clk) disable iff (!rst_n) at4 |-> $onehot(other_win[scenario]))
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) at4 |-> $onehot(
+        other_win[scenario]
+    ))
     else $error("%m: best non-DPCM candidates %b", other_win[scenario]);
 
     a_no_dpcm_other :
-    assert property (@(posedge clk) disable iff (!rst_n) at4 |-> !other_win[scenario][CandDpcm])
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) at4 |-> !other_win[scenario][CandDpcm])
     else $error("%m: DPCM among the non-DPCM candidates");
   end
 
   if (!SCH_HAS_BP) begin : g_no_bp
     a_no_bp :
-    assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_mode != ModeBp)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rec_valid |-> rec_mode != ModeBp)
     else $error("%m: block prediction chosen in a build without it");
   end
 
   a_cost_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) at8 |->
-      chosen_mode inside {ModeMid, ModeTwo} ||
-      32'(chosen_cost) <= cost_cap(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at8 |-> chosen_mode inside {ModeMid, ModeTwo} || 32'(chosen_cost) <= cost_cap(
       rate_index(depth10, fmt_bpp), chosen_qp
   ))
   else $error("%m: adaptive block of %0d bits above the cost cap", chosen_cost);
@@ -266,22 +278,25 @@ module sch_decide_chk
   // ===========================================================================
 
   a_outputs_together :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid == fb_valid &&
-      (!rec_valid || (rec_tag == fb_tag && rec_pix == fb_pix)))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid == fb_valid && (!rec_valid || (rec_tag == fb_tag && rec_pix == fb_pix)))
   else $error("%m: rec and feedback disagree");
 
   a_outputs_at_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) at8 |=> rec_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) at8 |=> rec_valid)
   else $error("%m: no feedback one clock after offset 8");
 
   a_loop_choice :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
-      last_dpcm == (rec_mode == ModeDpcm))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> last_dpcm == (rec_mode == ModeDpcm))
   else $error("%m: loop decision differs from the block's mode");
 
   a_block_qp :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
-      (rec_mode == ModeMid && rec_qp == qp_max(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> (rec_mode == ModeMid && rec_qp == qp_max(
       depth10
   )) || (rec_mode == ModeTwo && rec_qp == '0) ||
       (rec_mode inside {ModeXform, ModeDpcm, ModeBp} && rec_qp <= qp_max(
@@ -339,16 +354,21 @@ module sch_decide_chk
   end
 
   a_slice_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> used_now <= limit_now)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> used_now <= limit_now)
   else $error("%m: slice %0d uses %0d bits, limit %0d", rec_tag.slice, used_now, limit_now);
 
   a_qp_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> 32'(fb_qp_ahead) == qp_now)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> 32'(fb_qp_ahead) == qp_now)
   else $error("%m: QP ahead %0d, own rate control gives %0d", fb_qp_ahead, qp_now);
 
   a_slice_column :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |->
-      32'(rec_tag.slice_col) < MaxSlicesPerRow)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rec_valid |-> 32'(rec_tag.slice_col) < MaxSlicesPerRow)
   else $error("%m: slice column %0d", rec_tag.slice_col);
 
 endmodule

@@ -85,16 +85,16 @@ module sch_enc_nbr_chk
 
   if (!SCH_HAS_BP) begin : g_no_bp
     a_no_bp_valid :
-    assert property (@(posedge clk) disable iff (!rst_n) !valid[2])
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !valid[2])
     else $error("%m: block offered to the absent block-prediction evaluator");
   end
 
   a_fb_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(fb_valid))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(fb_valid))
   else $error("%m: fb valid unknown");
 
   a_ready_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_ready |-> blk_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blk_ready |-> blk_valid)
   else $error("%m: block taken without valid");
 
   // ===========================================================================
@@ -113,11 +113,13 @@ module sch_enc_nbr_chk
   end
 
   a_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_ready |-> (owed & ~(valid & ready)) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_ready |-> (owed & ~(valid & ready)) == '0)
   else $error("%m: a block replaced one that a consumer had not taken");
 
   a_offered_while_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) valid == owed)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid == owed)
   else $error("%m: valid %b differs from the blocks owed %b", valid, owed);
 
   // ===========================================================================
@@ -125,17 +127,23 @@ module sch_enc_nbr_chk
   // ===========================================================================
 
   a_above_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |->
-      out_above_valid == (out_tag.row != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) valid != '0 |-> out_above_valid == (out_tag.row != '0))
   else $error("%m: above_valid does not follow the block row");
 
   a_pred_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |->
-      out_pred != 3'd0 && (out_tag.row != '0 || out_pred == 3'd1))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) valid != '0 |-> out_pred != 3'd0 && (out_tag.row != '0 || out_pred == 3'd1))
   else $error("%m: predictor %0d out of range or not 1 in block row 0", out_pred);
 
   a_qp_range :
-  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 |-> out_qp <= qp_max(depth10))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) valid != '0 |-> out_qp <= qp_max(
+      depth10
+  ))
   else $error("%m: QP %0d above QP_MAX", out_qp);
 
   function automatic logic k_is_default(sch_kctx_t k, logic [QpW-1:0] qp);
@@ -148,8 +156,9 @@ module sch_enc_nbr_chk
   endfunction
 
   a_k_row0 :
-  assert property (@(posedge clk) disable iff (!rst_n) valid != '0 && out_tag.row == '0 |->
-      k_is_default(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) valid != '0 && out_tag.row == '0 |-> k_is_default(
       out_k, out_qp
   ))
   else $error("%m: k of block row 0 is not the default of its QP");
@@ -170,12 +179,14 @@ module sch_enc_nbr_chk
   end
 
   a_feedback_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_recent == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fb_valid |-> fb_recent == '0)
   else $error("%m: feedback pulses closer than four clocks");
 
   // The predictor's second stage reads the line pair above again.
   a_pred_input_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
       rst_n
   ) && pred_loaded |-> $stable(
       pred_above
@@ -183,8 +194,9 @@ module sch_enc_nbr_chk
   else $error("%m: line pair above changed under the predictor");
 
   a_geometry_settled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid |-> row_first_x == row_first_next && row_blocks == row_blocks_next)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> row_first_x == row_first_next && row_blocks == row_blocks_next)
   else $error("%m: block offered before the row geometry settled");
 
   // ===========================================================================
@@ -223,14 +235,16 @@ module sch_enc_nbr_chk
   // The read-ahead counts written blocks over all columns, which relies on
   // feedback in coding order across slices.
   a_feedback_coding_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fb_valid |-> back_count < sent_count &&
-      sent_slice[back_count[RingW-1:0]] == fb_slice && sent_n[back_count[RingW-1:0]] == fb_n)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fb_valid |-> back_count < sent_count && sent_slice[back_count[RingW-1:0]] == fb_slice &&
+      sent_n[back_count[RingW-1:0]] == fb_n)
   else $error("%m: slice %0d block %0d fed back out of coding order", fb_slice, fb_n);
 
   a_in_flight_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(in_flight) == sent_count - back_count && sent_count - back_count < 2 ** RingW)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(in_flight) == sent_count - back_count && sent_count - back_count < 2 ** RingW)
   else $error("%m: %0d blocks in flight, the counts give %0d", in_flight, sent_count - back_count);
 
   // ===========================================================================
@@ -255,8 +269,9 @@ module sch_enc_nbr_chk
   // A read fetches the column of the row above for the block read_offset
   // blocks after the head, which is the block a coded row before it.
   a_read_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_go |-> column_written[read_column] &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) read_go |-> column_written[read_column] &&
       column_block[read_column] + 32'(row_blocks) == sent_count + 32'(read_offset))
   else
     $error(
@@ -268,8 +283,9 @@ module sch_enc_nbr_chk
 
   // An item taken from the hold comes from the last fed-back block.
   a_forward_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      forward_go |-> back_count != 0 &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) forward_go |-> back_count != 0 &&
       back_count - 1 + 32'(row_blocks) == sent_count + 32'(read_offset))
   else
     $error(
@@ -335,14 +351,15 @@ module sch_enc_nbr_chk
   assign head_column_ok = 32'(blk_tag.slice_col) < MaxSlicesPerRow;
 
   a_slice_col_range :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> head_column_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) blk_valid |-> head_column_ok)
   else $error("%m: slice column %0d out of range", blk_tag.slice_col);
 
   a_qp_after_feedback :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_ready && blk_tag.n >= BlockNumW'(QpAhead) && head_column_ok |->
-      back_any[blk_tag.slice_col] && back_slice[blk_tag.slice_col] == blk_tag.slice &&
-      back_n[blk_tag.slice_col] >= blk_tag.n - BlockNumW'(QpAhead))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_ready && blk_tag.n >= BlockNumW'(QpAhead) &&
+      head_column_ok |-> back_any[blk_tag.slice_col] && back_slice[blk_tag.slice_col] ==
+      blk_tag.slice && back_n[blk_tag.slice_col] >= blk_tag.n - BlockNumW'(QpAhead))
   else
     $error(
         "%m: slice %0d block %0d leaves before block %0d is fed back",
@@ -354,10 +371,10 @@ module sch_enc_nbr_chk
   // The last block of the row above may still wait for its write, since
   // its item is taken from the hold.
   a_window_at_leave :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_ready && blk_tag.row != '0 && head_column_ok |->
-      back_any[blk_tag.slice_col] && back_slice[blk_tag.slice_col] == blk_tag.slice &&
-      int'(back_n[blk_tag.slice_col]) >= head_last)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_ready && blk_tag.row != '0 && head_column_ok |-> back_any[blk_tag.slice_col] && back_slice[
+      blk_tag.slice_col] == blk_tag.slice && int'(back_n[blk_tag.slice_col]) >= head_last)
   else
     $error(
         "%m: slice %0d block %0d leaves before its row above is fed back", blk_tag.slice, blk_tag.n
@@ -376,37 +393,38 @@ module sch_enc_nbr_chk
   end
 
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n) write_go |-> waiting != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) write_go |-> waiting != '0)
   else $error("%m: store written with no fed-back block waiting");
 
   a_waiting_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) waiting <= 2'd1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) waiting <= 2'd1)
   else $error("%m: more than one fed-back block waits for the store");
 
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_go && wait_n != '0 && 32'(wait_slice_col) < MaxSlicesPerRow &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) write_go && wait_n != '0 && 32'(wait_slice_col) < MaxSlicesPerRow &&
       written_any[wait_slice_col] &&
-      written_slice[wait_slice_col] == wait_slice |->
-      written_n[wait_slice_col] + 1'b1 == wait_n)
+      written_slice[wait_slice_col] == wait_slice |-> written_n[wait_slice_col] + 1'b1 == wait_n)
   else $error("%m: slice %0d block %0d written out of order", wait_slice, wait_n);
 
   // The count of blocks in flight relies on each slice column coming back
   // in coding order.
   a_feedback_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fb_valid && 32'(fb_slice_col) < MaxSlicesPerRow && fb_n != '0 |->
-      back_any[fb_slice_col] && back_slice[fb_slice_col] == fb_slice &&
-      back_n[fb_slice_col] + 1'b1 == fb_n)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) fb_valid && 32'(fb_slice_col) < MaxSlicesPerRow && fb_n != '0 |-> back_any[fb_slice_col] &&
+      back_slice[fb_slice_col] == fb_slice && back_n[fb_slice_col] + 1'b1 == fb_n)
   else $error("%m: slice %0d block %0d fed back out of order", fb_slice, fb_n);
 
   a_feedback_sent :
-  assert property (@(posedge clk) disable iff (!rst_n) fb_valid |-> fb_outstanding != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fb_valid |-> fb_outstanding != '0)
   else $error("%m: slice column %0d fed back a block it never sent", fb_slice_col);
 
   a_outstanding_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid |-> 32'(head_outstanding) < CountMax)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> 32'(head_outstanding) < CountMax)
   else $error("%m: blocks in flight overflow the count");
 
 endmodule

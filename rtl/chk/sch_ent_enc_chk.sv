@@ -108,12 +108,15 @@ module sch_ent_enc_chk
   endfunction
 
   a_mode_known :
-  assert property (@(posedge clk) disable iff (!rst_n) code_valid |->
-      code_code.mode inside {ModeXform, ModeDpcm, ModeBp, ModeMid, ModeTwo})
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) code_valid |-> code_code.mode inside {ModeXform, ModeDpcm, ModeBp, ModeMid, ModeTwo})
   else $error("%m: unknown mode %0d", code_code.mode);
 
   a_code_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) code_valid |-> code_in_range(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) code_valid |-> code_in_range(
       code_code, depth10, fmt_bpp
   ))
   else $error("%m: value or k outside its range for mode %0d", code_code.mode);
@@ -123,15 +126,17 @@ module sch_ent_enc_chk
   // ===========================================================================
 
   a_hdr_len :
-  assert property (@(posedge clk) disable iff (!rst_n) advance && step_index == '0 |->
-      hdr_len_next == block_hdr_len)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) advance && step_index == '0 |-> hdr_len_next == block_hdr_len)
   else $error("%m: header of %0d bits, code says %0d", hdr_len_next, block_hdr_len);
 
   for (genvar comp = 0; comp < Comps; comp++) begin : g_comp
 
     a_group_len :
-    assert property (@(posedge clk) disable iff (!rst_n) advance |->
-        group_len_next[comp] == block_group_len[comp][step_index])
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) advance |-> group_len_next[comp] == block_group_len[comp][step_index])
     else
       $error(
           "%m: component %0d group %0d of %0d bits, code says %0d",
@@ -142,14 +147,17 @@ module sch_ent_enc_chk
       );
 
     a_group_clean :
-    assert property (@(posedge clk) disable iff (!rst_n) step_valid |->
-        32'(step_len[comp]) <= GroupMaxBits && (step_data[comp] >> step_len[comp]) == '0)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) step_valid |-> 32'(step_len[comp]) <= GroupMaxBits &&
+        (step_data[comp] >> step_len[comp]) == '0)
     else $error("%m: component %0d data past its %0d bits", comp, step_len[comp]);
   end
 
   a_hdr_clean :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |->
-      32'(step_hdr_len) <= HdrMaxBits && (step_hdr >> step_hdr_len) == '0 &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid |-> 32'(step_hdr_len) <= HdrMaxBits && (step_hdr >> step_hdr_len) == '0 &&
       (step_step == '0 || step_hdr_len == '0))
   else $error("%m: header of %0d bits in step %0d", step_hdr_len, step_step);
 
@@ -172,12 +180,15 @@ module sch_ent_enc_chk
   end
 
   a_step_order :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> step_step == next_step)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid |-> step_step == next_step)
   else $error("%m: step %0d, expected %0d", step_step, next_step);
 
   a_step_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && step_step != '0 |->
-      step_tag == first_tag)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid && step_step != '0 |-> step_tag == first_tag)
   else $error("%m: tag changed inside a block");
 
 endmodule

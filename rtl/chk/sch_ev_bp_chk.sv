@@ -92,12 +92,13 @@ module sch_ev_bp_chk
   // because ready is low there. The window is left out of the data, as its
   // columns outside the slice may be unknown.
   a_nbr_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nbr_valid))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(nbr_valid))
   else $error("%m: block valid unknown");
 
   a_nbr_held :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid && !nbr_ready |=>
-      nbr_valid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) nbr_valid && !nbr_ready |=> nbr_valid && $stable(
       {nbr_tag, nbr_pix, nbr_qp, nbr_above_valid, nbr_k}
   ))
   else $error("%m: block dropped or changed while stalled");
@@ -138,8 +139,9 @@ module sch_ev_bp_chk
   end
 
   a_above_row :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->
-      nbr_above_valid == (nbr_tag.row != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) nbr_valid |-> nbr_above_valid == (nbr_tag.row != '0))
   else $error("%m: line pair above flagged against the block row");
 
   // ===========================================================================
@@ -170,34 +172,37 @@ module sch_ev_bp_chk
   end
 
   a_input_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_fill |=> !in_fill [* 3])
   else $error("%m: blocks entered the search closer than four clocks");
 
   a_search_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) unsearched != 0 &&
-      since_fill >= BlockClocks |-> in_fill)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) unsearched != 0 && since_fill >= BlockClocks |-> in_fill)
   else $error("%m: search idle while a taken block waits");
 
   a_search_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fill |-> unsearched != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_fill |-> unsearched != 0)
   else $error("%m: search started without a taken block");
 
   a_slots :
-  assert property (@(posedge clk) disable iff (!rst_n) unsearched <= Slots)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) unsearched <= Slots)
   else $error("%m: more blocks taken than the slots hold");
 
   // The quantizer stages hold one block at a time and later stages read the
   // values of earlier ones in place, which is safe only with this spacing.
   a_quantizer_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |=> !err_valid [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) err_valid |=> !err_valid [* 3])
   else $error("%m: blocks reached the quantizer stages closer than four clocks");
 
   a_legal_winner :
-  assert property (@(posedge clk) disable iff (!rst_n) best_done |-> best_key != '1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) best_done |-> best_key != '1)
   else $error("%m: no legal offset won the search");
 
   a_error_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid |-> within_bound(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) err_valid |-> within_bound(
       err_value, err_qp
   ))
   else $error("%m: reconstruction error above the bound");
@@ -207,25 +212,30 @@ module sch_ev_bp_chk
   // ===========================================================================
 
   a_code_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |->
-      cand_code.mode == ModeBp && cand_code.hdr_len == HdrLenW'(7) && !cand_code.two &&
-      cand_code.map == '0 && cand_code.pred == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> cand_code.mode == ModeBp && cand_code.hdr_len == HdrLenW'(7) &&
+      !cand_code.two && cand_code.map == '0 && cand_code.pred == '0)
   else $error("%m: block-prediction code malformed");
 
   a_cost_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |->
-      int'(cand_cost_bits) == code_cost(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> int'(cand_cost_bits) == code_cost(
       cand_code.hdr_len, cand_length
   ))
   else $error("%m: cost differs from the code lengths");
 
   a_offered_row :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |->
-      cand_offered == (cand_tag.row != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> cand_offered == (cand_tag.row != '0))
   else $error("%m: candidate offered against the block row");
 
   a_offset_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> offset_inside(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> offset_inside(
       cand_tag.col, cand_tag.slice_blocks, cand_code.offset
   ) && (cand_offered || cand_code.offset == 5'd16))
   else $error("%m: offset reaches outside the slice");

@@ -83,19 +83,21 @@ module sch_ev_dpcm_chk
   else $error("%m: nbr ready high in reset");
 
   a_launch_held :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> held)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) launch |-> held)
   else $error("%m: launch without a waiting block");
 
   a_launch_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |=> !launch [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) launch |=> !launch [* 3])
   else $error("%m: launches closer than four clocks");
 
   a_done_offset :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##7 done)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) launch |-> ##7 done)
   else $error("%m: no result six clocks after launch");
 
   a_done_known :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) done |-> !$isunknown(
       {cost, distortion, code, recon}
   ))
   else $error("%m: unknown result");
@@ -105,17 +107,23 @@ module sch_ev_dpcm_chk
   // ===========================================================================
 
   a_above_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->
-      nbr_above_valid == (nbr_tag.row != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) nbr_valid |-> nbr_above_valid == (nbr_tag.row != '0))
   else $error("%m: above_valid %0d in block row %0d", nbr_above_valid, nbr_tag.row);
 
   a_predictor :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |->
-      nbr_pred inside {[3'd1 : 3'd7]} && (nbr_above_valid || nbr_pred == 3'd1))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) nbr_valid |-> nbr_pred inside {[3'd1 : 3'd7]} && (nbr_above_valid || nbr_pred == 3'd1))
   else $error("%m: predictor %0d", nbr_pred);
 
   a_qp_range :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |-> nbr_qp <= qp_max(depth10))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) nbr_valid |-> nbr_qp <= qp_max(
+      depth10
+  ))
   else $error("%m: QP %0d above QP_MAX", nbr_qp);
 
   // ===========================================================================
@@ -153,11 +161,11 @@ module sch_ev_dpcm_chk
   end
 
   a_bound_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n) |at[4:1] |-> bound_ok0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) |at[4:1] |-> bound_ok0)
   else $error("%m: line 0 sample beyond the DPCM error bound");
 
   a_bound_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n) |at[5:2] |-> bound_ok1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) |at[5:2] |-> bound_ok1)
   else $error("%m: line 1 sample beyond the DPCM error bound");
 
   // Each step against the predictor, quantizer and reconstruction of the
@@ -226,40 +234,52 @@ module sch_ev_dpcm_chk
   end
 
   a_reference_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n) line0_active |-> reference_ok0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) line0_active |-> reference_ok0)
   else $error("%m: line 0 step differs from the reference predictor and quantizer");
 
   a_reference_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n) line1_active |-> reference_ok1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) line1_active |-> reference_ok1)
   else $error("%m: line 1 step differs from the reference predictor and quantizer");
 
   // Without a left neighbour both hypotheses are the same block.
   a_hypotheses_agree0 :
-  assert property (@(posedge clk) disable iff (!rst_n) |at[4:1] && step0_seg_first |->
-      step0_rec[0] == step0_rec[1] && step0_level[0] == step0_level[1])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) |at[4:1] &&
+      step0_seg_first |-> step0_rec[0] == step0_rec[1] && step0_level[0] == step0_level[1])
   else $error("%m: hypotheses differ on line 0 at a segment start");
 
   a_hypotheses_agree1 :
-  assert property (@(posedge clk) disable iff (!rst_n) |at[5:2] && step1_seg_first |->
-      step1_rec[0] == step1_rec[1] && step1_level[0] == step1_level[1])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) |at[5:2] &&
+      step1_seg_first |-> step1_rec[0] == step1_rec[1] && step1_level[0] == step1_level[1])
   else $error("%m: hypotheses differ on line 1 at a segment start");
 
   // The result picks its hypothesis from the decision seen at offset 4.
   a_decision_steady :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
       rst_n
   ) && at[5] |-> last_dpcm == $past(
       last_dpcm
   ))
   else $error("%m: decision of the block before changed between offsets 4 and 5");
 
+  int unsigned code_bits;
+
+  always_comb begin
+    code_bits = 32'(code.hdr_len);
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int group = 0; group < 4; group++) begin
+        code_bits += 32'(code.comp[comp].len[group]);
+      end
+    end
+  end
+
   a_cost_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) done |->
-      32'(cost) == 32'(code.hdr_len) + 32'(code.comp[0].len[0]) + 32'(code.comp[0].len[1]) +
-      32'(code.comp[0].len[2]) + 32'(code.comp[0].len[3]) + 32'(code.comp[1].len[0]) +
-      32'(code.comp[1].len[1]) + 32'(code.comp[1].len[2]) + 32'(code.comp[1].len[3]) +
-      32'(code.comp[2].len[0]) + 32'(code.comp[2].len[1]) + 32'(code.comp[2].len[2]) +
-      32'(code.comp[2].len[3]))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done |-> 32'(cost) == code_bits)
   else $error("%m: cost %0d is not the sum of the header and group lengths", cost);
 
   // The held neighbours are kept in pixel form, residuals one bit narrower
@@ -303,19 +323,19 @@ module sch_ev_dpcm_chk
   end
 
   a_narrow_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n) line0_active |-> narrow_ok0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) line0_active |-> narrow_ok0)
   else $error("%m: a line 0 sample or residual does not fit its register");
 
   a_narrow_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n) line1_active |-> narrow_ok1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) line1_active |-> narrow_ok1)
   else $error("%m: a line 1 sample or residual does not fit its register");
 
   a_map_line0 :
-  assert property (@(posedge clk) disable iff (!rst_n) measure0 |-> map_ok0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) measure0 |-> map_ok0)
   else $error("%m: a line 0 mapped level does not fit its register");
 
   a_map_line1 :
-  assert property (@(posedge clk) disable iff (!rst_n) measure1 |-> map_ok1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) measure1 |-> map_ok1)
   else $error("%m: a line 1 mapped level does not fit its register");
 
   // ===========================================================================
@@ -342,14 +362,14 @@ module sch_ev_dpcm_chk
   end
 
   a_step_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      line0_active == |at[3:0] && line1_active == |at[4:1] &&
-      line0_step == line0_step_decoded && line1_step == line1_step_decoded &&
-      measure0 == |at[4:1] && measure1 == |at[5:2])
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) line0_active == |at[3:0] && line1_active == |at[4:1] && line0_step == line0_step_decoded &&
+      line1_step == line1_step_decoded && measure0 == |at[4:1] && measure1 == |at[5:2])
   else $error("%m: step state out of line with the offsets");
 
   a_first_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) first_copies_ok)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) first_copies_ok)
   else $error("%m: a first-step select copy out of line with the offsets");
 
 endmodule

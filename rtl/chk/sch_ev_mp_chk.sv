@@ -114,7 +114,7 @@ module sch_ev_mp_chk
   // ===========================================================================
 
   a_input_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_fill |=> !in_fill [* 3])
   else $error("%m: blocks entered the input register closer than four clocks");
 
   // Blocks leave as candidates in the order they were taken, none lost
@@ -145,17 +145,21 @@ module sch_ev_mp_chk
   // ===========================================================================
 
   a_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n) out_load |=> mid_valid && two_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_load |=> mid_valid && two_valid)
   else $error("%m: candidates not offered together");
 
   a_load_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) out_load |->
-      (!mid_valid || mid_ready) && (!two_valid || two_ready))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_load |-> (!mid_valid || mid_ready) && (!two_valid || two_ready))
   else $error("%m: output reloaded before both were taken");
 
   a_same_block :
-  assert property (@(posedge clk) disable iff (!rst_n) mid_valid && two_valid |->
-      mid_tag == two_tag && mid_qp == two_qp)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) mid_valid && two_valid |-> mid_tag == two_tag && mid_qp == two_qp)
   else $error("%m: candidates of different blocks");
 
   // ===========================================================================
@@ -163,25 +167,31 @@ module sch_ev_mp_chk
   // ===========================================================================
 
   a_mid_code :
-  assert property (@(posedge clk) disable iff (!rst_n) mid_valid |->
-      mid_offered && mid_code.mode == ModeMid && mid_cost_bits == CostW'(mid_cost(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) mid_valid |-> mid_offered && mid_code.mode == ModeMid && mid_cost_bits == CostW'(mid_cost(
       out_rate
   )))
   else $error("%m: midpoint candidate malformed");
 
   a_mid_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) mid_valid |-> within_bound(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) mid_valid |-> within_bound(
       out_pix, mid_recon, 32'(out_rate)
   ))
   else $error("%m: midpoint error above its bound");
 
   a_two_code :
-  assert property (@(posedge clk) disable iff (!rst_n) two_valid |->
-      two_code.mode == ModeTwo && two_distortion == '0 && two_recon == out_pix)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) two_valid |-> two_code.mode == ModeTwo && two_distortion == '0 && two_recon == out_pix)
   else $error("%m: two-color candidate malformed");
 
   a_two_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) two_valid && two_offered |-> map_rebuilds(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) two_valid && two_offered |-> map_rebuilds(
       two_code.two, two_code.map, two_color0, two_color1, two_recon, out_rate == 2'd2
   ))
   else $error("%m: two-color code does not rebuild the block");

@@ -96,11 +96,11 @@ module sch_ev_xform_chk
   );
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(nbr_ready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(nbr_ready))
   else $error("%m: block ready unknown");
 
   a_input_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) in_fill |=> !in_fill [* 3])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_fill |=> !in_fill [* 3])
   else $error("%m: blocks entered the stages closer than four clocks");
 
   // Blocks leave as candidates in the order they were taken, none lost
@@ -142,11 +142,11 @@ module sch_ev_xform_chk
   end
 
   a_no_candidate_without_block :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> in_flight != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cand_valid |-> in_flight != '0)
   else $error("%m: candidate without a block");
 
   a_flight_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= FlightW'(MaxInFlight))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_flight <= FlightW'(MaxInFlight))
   else $error("%m: more than %0d blocks held", MaxInFlight);
 
   // ===========================================================================
@@ -174,33 +174,40 @@ module sch_ev_xform_chk
   end
 
   a_pred_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) nbr_valid |-> pred_fits)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) nbr_valid |-> pred_fits)
   else $error("%m: half prediction does not fit a pixel");
 
   a_error_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) flow && s6_valid |-> error_fits)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) flow && s6_valid |-> error_fits)
   else $error("%m: reconstruction error does not fit its register");
 
   a_code_form :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |->
-      cand_offered && cand_code.mode == ModeXform && cand_code.hdr_len == HdrLenW'(2) &&
-      !cand_code.two && cand_code.map == '0 && cand_code.offset == '0 && cand_code.pred == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> cand_offered && cand_code.mode == ModeXform && cand_code.hdr_len == HdrLenW'(
+      2) && !cand_code.two && cand_code.map == '0 && cand_code.offset == '0 && cand_code.pred == '0)
   else $error("%m: transform candidate malformed");
 
   a_lengths :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> lengths_match(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> lengths_match(
       cand_code, depth10
   ))
   else $error("%m: group length differs from its codes");
 
   a_cost :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> int'(cand_cost) == total_cost(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> int'(cand_cost) == total_cost(
       cand_code
   ))
   else $error("%m: cost is not the sum of header and groups");
 
   a_recon_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> recon_in_range(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cand_valid |-> recon_in_range(
       cand_recon, depth10
   ))
   else $error("%m: reconstruction out of range");

@@ -23,19 +23,21 @@ module sch_fifo_chk #(
   assign pop  = out_valid && out_ready;
 
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> 32'(count) < DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) push |-> 32'(count) < DEPTH)
   else $error("%m: push while full");
 
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) pop |-> count != 0)
   else $error("%m: pop while empty");
 
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(count) <= DEPTH)
   else $error("%m: count %0d above %0d", count, DEPTH);
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rst_n && $past(
       rst_n
   ) |-> count == $past(
       count
@@ -47,11 +49,11 @@ module sch_fifo_chk #(
   else $error("%m: count does not follow pushes and pops");
 
   a_valid_level :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != 0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) out_valid == (count != 0))
   else $error("%m: out_valid disagrees with count");
 
   a_ready_level :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> 32'(count) < DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) in_ready |-> 32'(count) < DEPTH)
   else $error("%m: in_ready while full");
 
   // output side

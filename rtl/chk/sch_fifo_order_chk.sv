@@ -46,17 +46,18 @@ module sch_fifo_order_chk #(
   // ===========================================================================
 
   a_level_shadow :
-  assert property (@(posedge clk) disable iff (!rst_n) count == level)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) count == level)
   else $error("%m: count %0d, pushes less pops %0d", count, level);
 
   a_tracked_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> ahead < level)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tracking |-> ahead < level)
   else $error("%m: tracked entry lost, %0d ahead of %0d", ahead, level);
 
   // Compared with === because units may push words with unknown fields.
   a_tracked_head :
-  assert property (@(posedge clk) disable iff (!rst_n) tracking && ahead == '0 |-> out_valid
-      && out_data === data)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tracking && ahead == '0 |-> out_valid && out_data === data)
   else $error("%m: head %h, tracked entry %h", out_data, data);
 
   // ===========================================================================
@@ -64,7 +65,9 @@ module sch_fifo_order_chk #(
   // ===========================================================================
 
   a_ready_with_room :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
       rst_n
   ) |-> in_ready == (32'(count) < DEPTH))
   else $error("%m: in_ready %b at level %0d of %0d", in_ready, count, DEPTH);

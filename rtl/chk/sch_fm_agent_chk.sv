@@ -133,7 +133,9 @@ module sch_fm_agent_chk
   else $error("%m: a ready output is high in reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {
         awvalid,
         wvalid,
@@ -153,7 +155,9 @@ module sch_fm_agent_chk
   else $error("%m: control output unknown");
 
   a_unit_inputs_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {wr_cmd_valid, wr_w_valid, rd_cmd_valid, rd_r_ready}
   ))
   else $error("%m: unit handshake input unknown");
@@ -163,23 +167,29 @@ module sch_fm_agent_chk
   // ===========================================================================
 
   a_aw_form :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awid == 4'd0 && awsize == 3'd4
-      && awburst == 2'b01 && awlen <= 8'd15 && awaddr[3:0] == 4'd0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> awid == 4'd0 && awsize == 3'd4 && awburst == 2'b01 && awlen <= 8'd15 &&
+      awaddr[3:0] == 4'd0)
   else $error("%m: write burst form wrong: id %0d len %0d addr %h", awid, awlen, awaddr);
 
   a_ar_form :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arid == 4'd1 && arsize == 3'd4
-      && arburst == 2'b01 && arlen <= 8'd15 && araddr[3:0] == 4'd0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> arid == 4'd1 && arsize == 3'd4 && arburst == 2'b01 && arlen <= 8'd15 &&
+      araddr[3:0] == 4'd0)
   else $error("%m: read burst form wrong: id %0d len %0d addr %h", arid, arlen, araddr);
 
   a_aw_page :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> 32'(awaddr[11:4]) + 32'(awlen)
-      < PAGE_BEATS)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) awvalid |-> 32'(awaddr[11:4]) + 32'(awlen) < PAGE_BEATS)
   else $error("%m: write burst at %h of %0d beats crosses 4 KB", awaddr, awlen + 1);
 
   a_ar_page :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> 32'(araddr[11:4]) + 32'(arlen)
-      < PAGE_BEATS)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) arvalid |-> 32'(araddr[11:4]) + 32'(arlen) < PAGE_BEATS)
   else $error("%m: read burst at %h of %0d beats crosses 4 KB", araddr, arlen + 1);
 
   // ===========================================================================
@@ -220,29 +230,32 @@ module sch_fm_agent_chk
   end
 
   a_writes_open :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(writes_open) <= OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(writes_open) <= OUTSTANDING)
   else $error("%m: %0d write bursts outstanding", writes_open);
 
   a_reads_open :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(reads_open) <= OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(reads_open) <= OUTSTANDING)
   else $error("%m: %0d read bursts outstanding", reads_open);
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> writes_open != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) b_fire |-> writes_open != '0)
   else $error("%m: write response with no write outstanding");
 
   a_r_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) r_fire |-> reads_open != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) r_fire |-> reads_open != '0)
   else $error("%m: read data with no read outstanding");
 
   // A beat may only follow a burst address accepted in an earlier clock.
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> bursts_without_data != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wvalid |-> bursts_without_data != '0)
   else $error("%m: write data before its address was accepted");
 
   a_wlast_place :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wlast == (beat_index
-      == lengths[length_head]))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wvalid |-> wlast == (beat_index == lengths[length_head]))
   else $error("%m: wlast at beat %0d of a %0d-beat burst", beat_index, lengths[length_head] + 1);
 
   // ===========================================================================
@@ -271,12 +284,15 @@ module sch_fm_agent_chk
   else $error("%m: slot limit %0d out of reset", wr_slot_limit);
 
   a_slot_limit_sound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      int'(slots_free) + int'(writes_open) + int'(awvalid) <= OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) int'(slots_free) + int'(writes_open) + int'(awvalid) <= OUTSTANDING)
   else $error("%m: %0d slots counted free with %0d writes open", slots_free, writes_open);
 
   a_slot_limit_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
       rst_n
   ) |-> wr_slot_limit - limit_before <= 6'd2)
   else $error("%m: slot limit moved from %0d to %0d", limit_before, wr_slot_limit);
@@ -300,15 +316,15 @@ module sch_fm_agent_chk
   end
 
   a_rows_disjoint :
-  assert property (@(posedge clk) disable iff (!rst_n) !shared_row)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !shared_row)
   else $error("%m: encoder and decoder both hold a slice row");
 
   a_enc_row_end_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_end_valid |-> enc_end_taken)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) enc_end_valid |-> enc_end_taken)
   else $error("%m: a write row end matches no open row in order");
 
   a_dec_row_end_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_end_valid |-> dec_end_taken)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) dec_end_valid |-> dec_end_taken)
   else $error("%m: a read row end matches no open row in order");
 
   // ===========================================================================
@@ -328,7 +344,9 @@ module sch_fm_agent_chk
   end
 
   a_frame_done_answers_end :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_frame_done |-> frames_open != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) enc_frame_done |-> frames_open != '0)
   else $error("%m: enc_frame_done without an open WrFrameEnd");
 
 endmodule

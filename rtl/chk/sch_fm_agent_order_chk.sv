@@ -66,12 +66,13 @@ module sch_fm_agent_order_chk
   // ===========================================================================
 
   a_r_after_cmd :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_r_valid |-> level != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rd_r_valid |-> level != '0)
   else $error("%m: read data with no read command open");
 
   a_r_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_r_valid && tracking && ahead == '0
-      |-> rd_r_tag == tag)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) rd_r_valid && tracking && ahead == '0 |-> rd_r_tag == tag)
   else $error("%m: read data tag %0d, command tag %0d", rd_r_tag, tag);
 
   // ===========================================================================
@@ -79,15 +80,17 @@ module sch_fm_agent_order_chk
   // ===========================================================================
 
   a_read_row_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_passes |-> !enc_has_rd_row)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rd_passes |-> !enc_has_rd_row)
   else $error("%m: read of slice row %0d passed while the encoder holds it", rd_row);
 
   a_write_row_not_read :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_passes |-> !dec_has_wr_row)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) wr_passes |-> !dec_has_wr_row)
   else $error("%m: write of slice row %0d passed while the decoder holds it", wr_row);
 
   a_one_row_one_side :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_passes && rd_passes |-> wr_row != rd_row)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) wr_passes && rd_passes |-> wr_row != rd_row)
   else $error("%m: write and read of slice row %0d passed in one clock", wr_row);
 
   // ===========================================================================
@@ -158,20 +161,25 @@ module sch_fm_agent_order_chk
   end
 
   a_cmd_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_tracking |-> cmd_ahead < cmd_level)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_tracking |-> cmd_ahead < cmd_level)
   else $error("%m: tracked write command lost, %0d ahead of %0d", cmd_ahead, cmd_level);
 
   a_first_address :
-  assert property (@(posedge clk) disable iff (!rst_n) at_head && awvalid && !mid && !cmd_taken
-      |-> burst_offset == 28'(cmd_beat))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at_head && awvalid && !mid && !cmd_taken |-> burst_offset == 28'(cmd_beat))
   else
     $error(
         "%m: burst at beat %h, command at beat %0d of slice %0d", burst_start, cmd_beat, cmd_slice
     );
 
   a_second_address :
-  assert property (@(posedge clk) disable iff (!rst_n) at_head && awvalid && mid |-> burst_start
-      == next_beat && aw_cmd_last && awlen == 8'(remaining))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at_head && awvalid &&
+      mid |-> burst_start == next_beat && aw_cmd_last && awlen == 8'(remaining))
   else
     $error(
         "%m: second burst at beat %h of %0d beats, expected %h of %0d",
@@ -182,13 +190,15 @@ module sch_fm_agent_order_chk
     );
 
   a_lengths :
-  assert property (@(posedge clk) disable iff (!rst_n) at_head && awvalid && !mid |-> (aw_cmd_last ?
-      awlen == 8'(cmd_len) : awlen < 8'(cmd_len)))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at_head && awvalid && !mid |-> (aw_cmd_last ? awlen == 8'(cmd_len) : awlen < 8'(cmd_len)))
   else $error("%m: burst of %0d beats for a command of %0d", awlen + 1, cmd_len + 1);
 
   a_slice_range :
-  assert property (@(posedge clk) disable iff (!rst_n) at_head && awvalid && !cmd_taken
-      |-> 32'(burst_offset) + 32'(awlen) < 32'(region_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) at_head && awvalid && !cmd_taken |-> 32'(burst_offset) + 32'(awlen) < 32'(region_beats))
   else
     $error("%m: burst at beat %h of %0d beats leaves slice %0d", burst_start, awlen + 1, cmd_slice);
 

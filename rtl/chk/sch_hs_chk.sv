@@ -19,15 +19,15 @@ module sch_hs_chk #(
   else $error("%m: valid high in reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({valid, ready}))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown({valid, ready}))
   else $error("%m: valid or ready unknown");
 
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid && !ready |=> valid)
   else $error("%m: valid dropped before ready");
 
   a_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> $stable(data))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid && !ready |=> $stable(data))
   else $error("%m: data changed while stalled");
 
 endmodule

@@ -54,16 +54,17 @@ module sch_ingest_chk
   else $error("%m: s_axis_tready high in reset");
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tready))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !$isunknown(tready))
   else $error("%m: s_axis_tready unknown");
 
   a_take_is_sof_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sof_take == (tvalid && tready && tuser[TuserSof]))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) sof_take == (tvalid && tready && tuser[TuserSof]))
   else $error("%m: sof_take differs from the SOF handshake");
 
   a_take_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) sof_take |-> sof_allow && enc_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) sof_take |-> sof_allow && enc_en)
   else $error("%m: SOF taken without sof_allow and ENC_EN");
 
   // ===========================================================================
@@ -76,13 +77,15 @@ module sch_ingest_chk
   else $error("%m: event pulse after reset");
 
   a_events_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {in_drop, line_short, line_long, sof_early, cfg_refused, partial_refused, sof_take}
   ))
   else $error("%m: event unknown");
 
   a_one_refusal :
-  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_refused && partial_refused))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(cfg_refused && partial_refused))
   else $error("%m: both refusals at once");
 
   // ===========================================================================
@@ -100,13 +103,17 @@ module sch_ingest_chk
   );
 
   a_two_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> blk_two == two_values(blk_pix))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> blk_two == two_values(
+      blk_pix
+  ))
   else $error("%m: two flag %b disagrees with the pixels", blk_two);
 
   a_tag_column :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |->
-      blk_tag.col < blk_tag.slice_blocks &&
-      blk_tag.seg_first == (blk_tag.col == '0) &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> blk_tag.col < blk_tag.slice_blocks && blk_tag.seg_first == (blk_tag.col == '0) &&
       blk_tag.seg_last == (blk_tag.col == blk_tag.slice_blocks - 1'b1))
   else
     $error(
@@ -118,9 +125,10 @@ module sch_ingest_chk
     );
 
   a_tag_number :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |->
-      32'(blk_tag.n) == 32'(blk_tag.row) * 32'(blk_tag.slice_blocks) + 32'(blk_tag.col) &&
-      blk_tag.n < blk_tag.nb && blk_tag.slice_last == (blk_tag.n == blk_tag.nb - 1'b1))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> 32'(blk_tag.n) == 32'(blk_tag.row) * 32'(blk_tag.slice_blocks) + 32'(blk_tag.col)
+      && blk_tag.n < blk_tag.nb && blk_tag.slice_last == (blk_tag.n == blk_tag.nb - 1'b1))
   else
     $error(
         "%m: block %0d of %0d in row %0d column %0d",
@@ -131,9 +139,10 @@ module sch_ingest_chk
     );
 
   a_tag_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) blk_valid |->
-      (!blk_tag.frame_last || blk_tag.row_last) && (!blk_tag.row_last || blk_tag.slice_last) &&
-      (!blk_tag.slice_last || blk_tag.seg_last))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid |-> (!blk_tag.frame_last || blk_tag.row_last) &&
+      (!blk_tag.row_last || blk_tag.slice_last) && (!blk_tag.slice_last || blk_tag.seg_last))
   else $error("%m: end flags out of order");
 
   // consecutive blocks inside a segment
@@ -158,15 +167,17 @@ module sch_ingest_chk
   end
 
   a_segment_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid && have_previous && !previous_seg_last |->
-      blk_tag.slice == previous_slice && blk_tag.col == previous_col + 1'b1 &&
-      blk_tag.n == previous_n + 1'b1 && blk_tag.row == previous_row)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid && have_previous && !previous_seg_last |-> blk_tag.slice == previous_slice &&
+      blk_tag.col == previous_col + 1'b1 && blk_tag.n == previous_n + 1'b1 &&
+      blk_tag.row == previous_row)
   else $error("%m: block does not follow its left neighbour");
 
   a_segment_start :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      blk_valid && have_previous && previous_seg_last |-> blk_tag.seg_first)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) blk_valid && have_previous && previous_seg_last |-> blk_tag.seg_first)
   else $error("%m: segment does not start at column 0");
 
 endmodule

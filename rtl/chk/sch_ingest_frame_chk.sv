@@ -25,37 +25,43 @@ module sch_ingest_frame_chk
 );
 
   a_disabled_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) idle_like && !enc_en |-> !tready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) idle_like && !enc_en |-> !tready)
   else $error("%m: input open while disabled and idle");
 
   a_generating_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) generating |-> !tready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) generating |-> !tready)
   else $error("%m: input open while padding or filling");
 
   a_generating_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) padding_or_filling && !stall |-> beat_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) padding_or_filling && !stall |-> beat_valid)
   else $error("%m: padding or fill missed a clock");
 
   a_sof_outside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tready && tuser[TuserSof] |->
-      idle_like)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid && tready && tuser[TuserSof] |-> idle_like)
   else $error("%m: SOF taken inside a frame");
 
   a_no_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && tready |-> !held_valid || held_pop)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) tvalid && tready |-> !held_valid || held_pop)
   else $error("%m: beat register overwritten");
 
   a_no_beat_in_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |-> !beat_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) stall |-> !beat_valid)
   else $error("%m: beat sent into a stalled line buffer");
 
   a_position :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !idle_like |->
-      beat_count <= line_beats_last)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) beat_valid && !idle_like |-> beat_count <= line_beats_last)
   else $error("%m: beat %0d past the line end %0d", beat_count, line_beats_last);
 
   a_one_event :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(events))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(events))
   else $error("%m: two events in one clock: %b", events);
 
 endmodule

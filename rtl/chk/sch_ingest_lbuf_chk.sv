@@ -17,23 +17,27 @@ module sch_ingest_lbuf_chk
 );
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(occupancy) <= RingDepth)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) 32'(occupancy) <= RingDepth)
   else $error("%m: ring holds %0d words", occupancy);
 
   a_read_in_read_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) read_enable |-> read_slot)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) read_enable |-> read_slot)
   else $error("%m: read outside a read slot");
 
   a_single_access :
-  assert property (@(posedge clk) disable iff (!rst_n) !(write_fire && read_enable))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(write_fire && read_enable))
   else $error("%m: read and write in one clock");
 
   a_stall_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) stall |-> word_done && pending_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) stall |-> word_done && pending_valid)
   else $error("%m: stall without a waiting word");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {write_fire, read_enable, stall}
   ))
   else $error("%m: ring control unknown");

@@ -104,19 +104,22 @@ module sch_mux_chk
   // ===========================================================================
 
   a_header_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && step_step == 2'd0 |-> step_hdr_len <= HdrLenW'(HdrMaxBits))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid && step_step == 2'd0 |-> step_hdr_len <= HdrLenW'(HdrMaxBits))
   else $error("%m: header chunk of %0d bits", step_hdr_len);
 
   a_group_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid |-> step_len[0] <= comp_step && step_len[1] <= comp_step &&
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid |-> step_len[0] <= comp_step && step_len[1] <= comp_step &&
       step_len[2] <= comp_step)
   else $error("%m: group longer than %0d bits", comp_step);
 
   a_slice_column :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid |-> step_tag.slice_col < fmt_spr && 32'(fmt_spr) <= MaxSlicesPerRow)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid |-> step_tag.slice_col < fmt_spr && 32'(fmt_spr) <= MaxSlicesPerRow)
   else $error("%m: slice column %0d of %0d", step_tag.slice_col, fmt_spr);
 
   logic [1:0] next_step;
@@ -130,8 +133,9 @@ module sch_mux_chk
   end
 
   a_step_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      step_valid && step_ready |-> step_step == next_step)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) step_valid && step_ready |-> step_step == next_step)
   else $error("%m: step %0d where step %0d was due", step_step, next_step);
 
   // ===========================================================================
@@ -144,12 +148,15 @@ module sch_mux_chk
     localparam int Depth = (s == int'(SubH)) ? HdrQueueDepth : CompQueueDepth;
 
     a_waiting_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) fire |-> 32'(assigned[s]) <= Depth)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) fire |-> 32'(assigned[s]) <= Depth)
     else $error("%m: %0d waiting slots in substream %0d", assigned[s], s);
 
     a_word_has_slot :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fire && !slice_end && 3'(complete[s]) > assigned[s] |-> out_of_slots)
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) fire && !slice_end && 3'(complete[s]) > assigned[s] |-> out_of_slots)
     else $error("%m: substream %0d completed a word with no slot left", s);
   end
 
@@ -197,16 +204,19 @@ module sch_mux_chk
   // ===========================================================================
 
   a_burst_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && (cmd_type == WrData || cmd_type == WrZero) |->
-      32'(cmd_beat) + 32'(cmd_len) + 1 <= 32'(fmt_slice_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_valid && (cmd_type == WrData || cmd_type == WrZero) |-> 32'(cmd_beat) + 32'(cmd_len) + 1 <=
+      32'(fmt_slice_beats))
   else
     $error(
         "%m: burst at beat %0d of %0d beats runs past %0d", cmd_beat, cmd_len + 1, fmt_slice_beats
     );
 
   a_zero_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(zero_level) <= MaxSlicesPerRow + 2)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(zero_level) <= MaxSlicesPerRow + 2)
   else $error("%m: zero queue holds %0d entries", zero_level);
 
 endmodule

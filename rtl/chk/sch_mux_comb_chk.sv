@@ -46,33 +46,39 @@ module sch_mux_comb_chk
   // ===========================================================================
 
   a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seg_valid && mode_current == Idle |-> !seg_last)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) seg_valid && mode_current == Idle |-> !seg_last)
   else $error("%m: segment end waits while no segment runs");
 
   a_end_when_running :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seg_valid && mode_current == Run |-> seg_last)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) seg_valid && mode_current == Run |-> seg_last)
   else $error("%m: segment start arrives while a segment runs");
 
   a_one_closing :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_current == Idle || mode_current == Run)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) mode_current == Idle || mode_current == Run)
   else $error("%m: the bank that takes words is still closing");
 
   a_closing_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mode_other != Idle && mode_other != Run |-> flush_bank != current)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) mode_other != Idle && mode_other != Run |-> flush_bank != current)
   else $error("%m: closing bank is not the one being flushed");
 
   for (genvar p = 0; p < SubCount; p++) begin : g_port
     a_done_holds :
-    assert property (@(posedge clk) disable iff (!rst_n) done[p] |-> item_taken[p] == '0)
+    assert property (@(posedge clk) disable iff (!$sampled(rst_n)) done[p] |-> item_taken[p] == '0)
     else $error("%m: port %0d takes words after its segment end", p);
 
     // The window keeps one top candidate per port on this order.
     a_second_above :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        port_place[p][1] |-> port_place[p][0] && port_slot[p][1] > port_slot[p][0])
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) port_place[p][1] |-> port_place[p][0] && port_slot[p][1] > port_slot[p][0])
     else $error("%m: port %0d places a second word not above its first", p);
   end
 
@@ -93,27 +99,32 @@ module sch_mux_comb_chk
   end
 
   a_burst_after_burst :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_push && cmd_kind == WrData |-> owed == 0 && !beat_push)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_push && cmd_kind == WrData |-> owed == 0 && !beat_push)
   else $error("%m: data command before the last burst's beats");
 
   a_beat_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> owed != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat_push |-> owed != 0)
   else $error("%m: beat with no data command");
 
   a_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_last == (owed == 1))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) beat_push |-> beat_last == (owed == 1))
   else $error("%m: last flag wrong with %0d beats owed", owed);
 
   a_cmd_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_push && (cmd_kind == WrData || cmd_kind == WrZero) |->
-      32'(cmd_beat) + 32'(cmd_len) + 1 <= 32'(slice_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_push && (cmd_kind == WrData || cmd_kind == WrZero) |-> 32'(cmd_beat) + 32'(cmd_len) + 1 <=
+      32'(slice_beats))
   else $error("%m: burst runs past the slice region");
 
   a_zero_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_push_valid && zero_kind == ZeroFill |-> zero_beat < slice_beats)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) zero_push_valid && zero_kind == ZeroFill |-> zero_beat < slice_beats)
   else $error("%m: zero fill starts past the region end");
 
   // ===========================================================================
@@ -121,16 +132,17 @@ module sch_mux_comb_chk
   // ===========================================================================
 
   a_rows_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) rows_open <= ROWS_IN_FLIGHT)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) rows_open <= ROWS_IN_FLIGHT)
   else $error("%m: %0d slice rows open", rows_open);
 
   a_row_mark_open :
-  assert property (@(posedge clk) disable iff (!rst_n) row_mark_sent |-> rows_open != 0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) row_mark_sent |-> rows_open != 0)
   else $error("%m: row mark with no slice row open");
 
   a_row_end_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      zero_push_valid && zero_kind == ZeroRowEnd |-> !short_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) zero_push_valid && zero_kind == ZeroRowEnd |-> !short_valid)
   else $error("%m: row end queued before a short burst");
 
   // ===========================================================================
@@ -165,14 +177,17 @@ module sch_mux_comb_chk
   end
 
   a_zero_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_push && cmd_kind == WrZero |-> free >= $signed(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_push && cmd_kind == WrZero |-> free >= $signed(
       WrSlotW'(RESERVE + 2)
   ))
   else $error("%m: zero fill sent with %0d write slots free", free);
 
   a_slots_charged :
-  assert property (@(posedge clk) disable iff (!rst_n) free <= $signed(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) free <= $signed(
       WrSlotW'(Slots)
   ) && free >= $signed(
       WrSlotW'(Slots - MostCharged)
@@ -197,14 +212,16 @@ module sch_mux_comb_chk
   end
 
   a_zero_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_push && cmd_kind == WrZero && zero_seen |-> zero_clocks >= zero_beats_before)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) cmd_push && cmd_kind == WrZero && zero_seen |-> zero_clocks >= zero_beats_before)
   else $error("%m: zero fill %0d clocks after one of %0d beats", zero_clocks, zero_beats_before);
 
   // Slots come back, at most a split refund and a response a clock.
   a_limit_rises :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      limit_valid |-> WrSlotW'(slot_limit - limit_before) <= WrSlotW'(2))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) limit_valid |-> WrSlotW'(slot_limit - limit_before) <= WrSlotW'(2))
   else $error("%m: slot limit moved from %0d to %0d", limit_before, slot_limit);
 
 endmodule

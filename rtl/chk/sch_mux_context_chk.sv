@@ -22,18 +22,19 @@ module sch_mux_context_chk
 );
 
   a_fire_found :
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> found)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fire |-> found)
   else $error("%m: a step fired without its context");
 
   a_one_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(hit))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $onehot0(hit))
   else $error("%m: more than one bank answers the step");
 
   for (genvar a = 0; a < BANKS; a++) begin : g_home
     for (genvar b = a + 1; b < BANKS; b++) begin : g_other
       a_home_unique :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          !(ready[a] && ready[b] && home[a] == home[b]))
+      assert property (@(posedge clk) disable iff (!$sampled(
+          rst_n
+      )) !(ready[a] && ready[b] && home[a] == home[b]))
       else $error("%m: banks %0d and %0d both hold column %0d", a, b, home[a]);
     end
   end
@@ -41,17 +42,19 @@ module sch_mux_context_chk
   // Reads land one clock late, so the write-back of a new job must not
   // follow a read before its last word is taken.
   a_start_after_capture :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> !capture && !ram_en)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) start |-> !capture && !ram_en)
   else $error("%m: a job started while the previous one was still running");
 
   a_capture_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n) capture |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) capture |-> $past(
       rst_n && ram_en && !ram_we
   ))
   else $error("%m: a capture without a read before it");
 
   a_job_bank_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) (job_owner & hit) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) (job_owner & hit) == '0)
   else $error("%m: a step used the bank of a running job");
 
 endmodule

@@ -91,8 +91,10 @@ module sch_mux_zero_order_chk
   // ===========================================================================
 
   a_entry_legal :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_entry.kind != 2'd3
-      && (push_entry.kind != ZeroFill || push_entry.beat < slice_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) push_valid |-> push_entry.kind != 2'd3 &&
+      (push_entry.kind != ZeroFill || push_entry.beat < slice_beats))
   else $error("%m: zero queue entry of kind %0d at beat %0d", push_entry.kind, push_entry.beat);
 
   // ===========================================================================
@@ -100,17 +102,18 @@ module sch_mux_zero_order_chk
   // ===========================================================================
 
   a_tracked_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) tracking |-> ahead < level)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tracking |-> ahead < level)
   else $error("%m: tracked zero queue entry lost, %0d ahead of %0d", ahead, level);
 
   a_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) chunking |-> offer_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) chunking |-> offer_valid)
   else $error("%m: tracked zero queue entry not offered");
 
   a_command :
-  assert property (@(posedge clk) disable iff (!rst_n) chunking |-> offer.kind == expected_kind
-      && offer.slice == expected.slice && offer.row == expected.row
-      && offer.beat == expected.beat && offer.len == expected_len)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) chunking |-> offer.kind == expected_kind && offer.slice == expected.slice &&
+      offer.row == expected.row && offer.beat == expected.beat && offer.len == expected_len)
   else
     $error(
         "%m: command at beat %0d len %0d, expected beat %0d len %0d",
@@ -121,9 +124,10 @@ module sch_mux_zero_order_chk
     );
 
   a_fill_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chunking && expected.kind == ZeroFill && expected_last |->
-      32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) chunking && expected.kind == ZeroFill &&
+      expected_last |-> 32'(offer.beat) + 32'(offer.len) + 1 == 32'(slice_beats))
   else
     $error("%m: zero fill ends at beat %0d of %0d", offer.beat + BeatOffW'(offer.len), slice_beats);
 
@@ -132,7 +136,9 @@ module sch_mux_zero_order_chk
   // reset is left out, because the reset empties the queue and may change the
   // size while $past still sees the queue busy.
   a_slice_held :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) $past(
       rst_n && !idle
   ) |-> $stable(
       slice_beats
@@ -140,7 +146,7 @@ module sch_mux_zero_order_chk
   else $error("%m: slice size changed while the zero queue was busy");
 
   a_no_repeat :
-  assert property (@(posedge clk) disable iff (!rst_n) just_ended |-> !offer_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) just_ended |-> !offer_valid)
   else $error("%m: zero queue entry offered after its last command");
 
 endmodule

@@ -59,7 +59,9 @@ module sch_regs_chk
   else $error("%m: irq high in reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {sof_allow, cfg_ok, dec_start_allow, irq, pslverr}
   ))
   else $error("%m: control output unknown");
@@ -69,42 +71,47 @@ module sch_regs_chk
   // ===========================================================================
 
   a_sof_allow :
-  assert property (@(posedge clk) disable iff (!rst_n) sof_allow |-> enc_en && settled
-      && !enc_busy && !(format_change && dec_busy))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) sof_allow |-> enc_en && settled && !enc_busy && !(format_change && dec_busy))
   else $error("%m: sof_allow while the encoder may not start");
 
   a_take_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) sof_take |-> sof_allow)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) sof_take |-> sof_allow)
   else $error("%m: sof_take without sof_allow");
 
   a_dec_start_allow :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_start_allow |-> dec_en && !dec_busy
-      && !fmt_hold)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) dec_start_allow |-> dec_en && !dec_busy && !fmt_hold)
   else $error("%m: dec_start_allow while the decoder may not start");
 
   a_dec_start_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_frame_start |-> dec_start_allow)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) dec_frame_start |-> dec_start_allow)
   else $error("%m: dec_frame_start without dec_start_allow");
 
   a_no_start_with_format_take :
-  assert property (@(posedge clk) disable iff (!rst_n) !(dec_frame_start && take_accepted
-      && format_change))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !(dec_frame_start && take_accepted && format_change))
   else $error("%m: decoder start in the clock of a format-changing take");
 
   a_hold_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) fmt_hold |-> enc_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fmt_hold |-> enc_busy)
   else $error("%m: FMT_HOLD outside an encoder frame");
 
   a_cfg_ok_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_ok |-> settled)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) cfg_ok |-> settled)
   else $error("%m: cfg_ok while recomputing");
 
   a_done_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) enc_frame_done |-> enc_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) enc_frame_done |-> enc_busy)
   else $error("%m: enc_frame_done outside an encoder frame");
 
   a_dec_done_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_frame_done |-> dec_busy)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) dec_frame_done |-> dec_busy)
   else $error("%m: dec_frame_done outside a decoder frame");
 
   // ===========================================================================
@@ -112,11 +119,19 @@ module sch_regs_chk
   // ===========================================================================
 
   a_enc_cfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !sof_take |=> $stable({enc_fmt, enc_win}))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !sof_take |=> $stable(
+      {enc_fmt, enc_win}
+  ))
   else $error("%m: encoder set changed without a take");
 
   a_dec_cfg_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !dec_frame_start |=> $stable(dec_fmt))
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !dec_frame_start |=> $stable(
+      dec_fmt
+  ))
   else $error("%m: decoder set changed without a frame start");
 
 endmodule

@@ -33,18 +33,21 @@ module sch_skid_chk #(
   else $error("%m: register full after reset");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !$isunknown(
       {in_ready, out_valid, out_ready}
   ))
   else $error("%m: valid or ready unknown");
 
   a_full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) full |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) full |-> !in_ready)
   else $error("%m: input taken while the register is full");
 
   a_out_held :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=>
-      out_valid && out_data === $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) out_valid && !out_ready |=> out_valid && out_data === $past(
       out_data
   ))
   else $error("%m: output dropped or changed while stalled");
@@ -54,30 +57,35 @@ module sch_skid_chk #(
   // ===========================================================================
 
   a_pass_through :
-  assert property (@(posedge clk) disable iff (!rst_n) !full && in_valid |->
-      out_valid && out_data === in_data)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) !full && in_valid |-> out_valid && out_data === in_data)
   else $error("%m: input offered while empty does not reach the output");
 
   a_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && !out_ready |=>
-      full && held === $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) in_valid && in_ready && !out_ready |=> full && held === $past(
       in_data
   ))
   else $error("%m: stalled input not stored");
 
   a_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) full && !out_ready |=>
-      full && held === $past(
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) full && !out_ready |=> full && held === $past(
       held
   ))
   else $error("%m: full register lost or changed its entry");
 
   a_drained :
-  assert property (@(posedge clk) disable iff (!rst_n) full && out_ready |=> !full)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) full && out_ready |=> !full)
   else $error("%m: entry taken but the register stays full");
 
   a_full_output :
-  assert property (@(posedge clk) disable iff (!rst_n) full |-> out_valid && out_data === held)
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) full |-> out_valid && out_data === held)
   else $error("%m: full register not offered at the output");
 
 endmodule
