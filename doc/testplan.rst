@@ -262,7 +262,9 @@ The assertions are listed in the following table. The reset assertion is in
 ``tb`` and the others are bound into ``sch_top``. A failed assertion counts as
 a failed check of the test. The design's own bound checkers stay active, and a
 failure of one makes the simulator exit non-zero, which fails the test even
-where the testbench's own checks passed.
+where the testbench's own checks passed. Their properties are disabled at
+every clock edge where the design samples ``rst_n`` low, and those that
+compare with an earlier clock never reach back across a reset.
 
 =======================  ======================================================
 Assertion                Property
