@@ -271,7 +271,9 @@ The assertions are listed in the following table. They are bound into
 ``sch_top``. A failed assertion counts as a failed check of the test. The
 design's own bound checkers stay active, and a failure of one makes the
 simulator exit non-zero, which fails the test even where the testbench's own
-checks passed.
+checks passed. Their properties are disabled at every clock edge where the
+design samples ``rst_n`` low, and those that compare with an earlier clock
+never reach back across a reset.
 
 =======================  ======================================================
 Assertion                Property
@@ -1040,8 +1042,9 @@ lists, so ``dv/formal/formal.mk`` runs the FIFO and agent unit benches again
 with the new checkers bound, as the tests ``sva_fifo_*`` and
 ``sva_fm_agent_*``, and one bench each of the mux, parser, ingest, decision,
 output and mode decision loop with the FIFO order checker bound, the mux's
-also with the zero queue checker. In
-simulation the tracker takes every push that finds it free.
+also with the zero queue checker. The mux bench runs there a second time
+(``sva_mux_fill_reset``) with a reset of one clock during a zero fill of
+every frame. In simulation the tracker takes every push that finds it free.
 
 ==================================  =====================================================
 Proof                               Concurrent assertions
@@ -1097,4 +1100,5 @@ The proofs have the following limits.
   the design, where the RAM wrapper places an SRAM macro that the proof has
   no model of. Its assumption that the slice size holds while the queue is
   not idle is asserted in simulation by ``a_slice_held`` of
-  ``sch_mux_zero_order_chk``.
+  ``sch_mux_zero_order_chk`` in every clock that follows a busy one, except
+  the clock after a reset, which empties the queue.
