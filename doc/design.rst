@@ -711,9 +711,9 @@ a column twice in a row. A burst waits for a quarter window of room, at most
 8 lines, and then takes what fits up to 16 beats and the end of the slice. A
 column reads at most one slice ahead of its consumer. Once every column of
 the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
-that row. Read beats are joined in pairs into lines. A landing line waits
-in a register while the lookahead reads, and takes the RAM port once the next
-line lands, so no more than one line is ever held.
+that row. Read beats are joined in pairs into lines. Up to two landing
+lines wait in registers while the lookahead reads, and the older takes the
+RAM port once a third line lands, so no more than two lines are ever held.
 
 The fetch keeps the state of every column in flops (102 bits a column). In
 one clock it reads the visited column, the column of the next context's
@@ -733,15 +733,22 @@ front of the read buffer. The front buffer feeds the running segment and the bac
 filled for the next one. A segment switch moves the back buffer to the front,
 so the step always reads its head of seven slots from a register.
 
-The back buffer reads first while it holds less than a full head (42 bytes),
-because a segment of one block switches to it four clocks after its load, and
-only two of its reads land in time. The front buffer reads first otherwise.
+A buffer reads a line once the line fits beside the bytes it keeps after the
+step of the same clock, a landing line included, and the step two clocks
+later uses the line. Steps 0 to 2 of a fresh segment of one block can take
+7 + 6 + 6 slots (114 bytes), more than three lines, and a line read in the
+clock of its step 0 can serve its step 2. The back buffer reads first while it
+holds less than a full head (42 bytes), because a segment of one block
+switches to it four clocks after its load, and only two of its reads land in
+time. The front buffer reads first otherwise. The two held landing lines let
+these reads go first while a burst lands at one line every two clocks.
 With two slices per row the segment after next continues the one that ends,
 unless it starts a new slice. The old front buffer then moves to the back
 with its lines, and the load of the next context leaves the buffer as it is.
 Together these let a row of a 64-pixel and an 8-pixel slice, or of a
 1912-pixel and an 8-pixel slice, leave the decoder at four pixels per clock
-(``make run-tb_throughput_72`` and ``make run-tb_throughput_1912``).
+(``make run-tb_throughput_72``, ``make run-tb_throughput_1912`` and
+``make run-dec_parse_wave_rate``).
 
 8.3 Four parsers
 ----------------
@@ -1055,7 +1062,7 @@ QP ring                   1,280 (32 x 8 x 5)         One entry read, one written
                                                      per block
 Fullness and count        640 (32 x 20)              One column read and written   Flops, under 4,096 bits
                                                      per block
-Landing and held line     512 (2 x 256)              One line each                 Flops
+Landing and held lines    768 (3 x 256)              One line each                 Flops
 ========================  =========================  ============================  ==============================
 
 The stores of reconstruction are given in the following table.

@@ -59,6 +59,23 @@ module sch_dec_parse_buffer
   assign load_target = {load_valid && load_back, load_valid && !load_back};
 
   // ===========================================================================
+  // Consumption
+  // ===========================================================================
+
+  logic [Buffers-1:0][     LookaheadW-1:0] kept;
+  logic [Buffers-1:0][LookaheadCountW-1:0] kept_bytes;
+
+  // The step of this clock consumes from the front. A read counts the bytes
+  // left after it, so the line is asked for in the clock that makes room for
+  // it and can be used two clocks later.
+  always_comb begin
+    kept              = data;
+    kept_bytes        = bytes;
+    kept[Front]       = data[Front] >> (WordW * 32'(consume));
+    kept_bytes[Front] = bytes[Front] - LookaheadCountW'(SlotBytes * 32'(consume));
+  end
+
+  // ===========================================================================
   // Port arbitration
   // ===========================================================================
 
@@ -71,7 +88,7 @@ module sch_dec_parse_buffer
       logic signed [LinePtrW-1:0] lead;
       logic [LookaheadCountW+1:0] committed;
       lead = $signed(landed[b] - next_line[b]);
-      committed = (LookaheadCountW + 2)'(bytes[b])
+      committed = (LookaheadCountW + 2)'(kept_bytes[b])
                 + ((pending && pending_buffer == 1'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
       want[b]   = busy[b] && lead > 0 && 32'(committed) + LineBytes <= LookaheadBytes
                   && !load_target[b] && !(release_valid && b == Front);
@@ -144,17 +161,7 @@ module sch_dec_parse_buffer
   logic [   Buffers-1:0][       LinePtrW-1:0] next_line_next;
   logic [   Buffers-1:0][      LineByteW-1:0] drop_next;
   logic [   Buffers-1:0][      SliceColW-1:0] col_next;
-  logic [   Buffers-1:0][     LookaheadW-1:0] kept;
-  logic [   Buffers-1:0][LookaheadCountW-1:0] kept_bytes;
   logic [LookaheadW-1:0]                      placed;
-
-  // consume from the front
-  always_comb begin
-    kept              = data;
-    kept_bytes        = bytes;
-    kept[Front]       = data[Front] >> (WordW * 32'(consume));
-    kept_bytes[Front] = bytes[Front] - LookaheadCountW'(SlotBytes * 32'(consume));
-  end
 
   // One line lands per clock, so both buffers share its shifts.
   always_comb begin

@@ -260,32 +260,45 @@ module sch_dec_parse_fetch
     end
   end
 
-  // Hold one line so that a lookahead read can go first. The held line must be
-  // written once the next one lands, so the hold never overflows.
-  logic                 held_valid;
-  logic [    LineW-1:0] held_data;
-  logic [SliceColW-1:0] held_col;
+  // Hold up to two lines so that lookahead reads can go first. The older held
+  // line must be written once a third one lands, so the hold never overflows.
+  localparam int HoldLines = 2;
+
+  logic [         1:0]                held_count;
+  logic [HoldLines-1:0][    LineW-1:0] held_data;
+  logic [HoldLines-1:0][SliceColW-1:0] held_col;
+  logic                                held_push;
+  logic                                held_pop;
+  logic                                held_slot;
+
+  assign held_pop  = write_take && held_count != '0;
+  assign held_push = line_done && (held_count != '0 || !write_take);
+  assign held_slot = 1'(held_count - 2'(held_pop));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_valid <= 1'b0;
+      held_count <= '0;
     end else begin
-      held_valid <= held_valid ? !write_take || line_done : line_done && !write_take;
+      held_count <= held_count + 2'(held_push) - 2'(held_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (line_done && (held_valid || !write_take)) begin
-      held_data <= line_data;
-      held_col  <= line_col;
+    if (held_pop) begin
+      held_data[0] <= held_data[1];
+      held_col[0]  <= held_col[1];
+    end
+    if (held_push) begin
+      held_data[held_slot] <= line_data;
+      held_col[held_slot]  <= line_col;
     end
   end
 
-  assign write_valid = held_valid || line_done;
-  assign write_force = held_valid && line_done;
-  assign write_col   = held_valid ? held_col : line_col;
+  assign write_valid = held_count != '0 || line_done;
+  assign write_force = held_count == 2'(HoldLines) && line_done;
+  assign write_col   = held_count != '0 ? held_col[0] : line_col;
   assign write_line  = landed[write_col][BufferAddrW-1:0];
-  assign write_data  = held_valid ? held_data : line_data;
+  assign write_data  = held_count != '0 ? held_data[0] : line_data;
 
   // ===========================================================================
   // Column state update
@@ -376,7 +389,7 @@ module sch_dec_parse_fetch
     end
   end
 
-  assign idle = rows_ended && !cmd_valid && outstanding == '0 && !line_done && !held_valid;
+  assign idle = rows_ended && !cmd_valid && outstanding == '0 && !line_done && held_count == '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the credit of the command queue is read through its ready

@@ -2,6 +2,7 @@
 // sch_dec_parse_dpi.cpp : model-encoded frames for the parser testbench
 // =============================================================================
 
+#include <cmath>
 #include <cstdint>
 #include <vector>
 
@@ -21,6 +22,7 @@ struct Frame {
   std::vector<SchDecTrace> trace;  // coding order
   std::vector<int> first;  // index of block 0 of each slice
   bool overrun = false;
+  int image = 0;  // 0 tiles, 1 sine wave
 };
 
 Frame& frame() {
@@ -115,6 +117,20 @@ std::vector<uint32_t> make_image(int width, int height, int depth, uint32_t seed
   return rgb;
 }
 
+// A smooth wave whose one-block last slices pull a full head and then six
+// slots in the step after, which tests the lookahead refill
+std::vector<uint32_t> make_wave(int width, int height, int depth) {
+  const int top = (1 << depth) - 1;
+  std::vector<uint32_t> rgb(size_t(width) * height, 0);
+  for (int y = 0; y < height; ++y) {
+    for (int x = 0; x < width; ++x) {
+      const int r = int((std::sin(0.2 * (x + 84)) * std::cos(0.28 * (y + 84)) + 1.0) * top / 2.0);
+      rgb[size_t(y) * width + x] = pack(r, r / 2, top - r, top);
+    }
+  }
+  return rgb;
+}
+
 const BlockInfo* find(int slice, int n) {
   const Frame& f = frame();
   if (slice < 0 || size_t(slice) >= f.first.size()) return nullptr;
@@ -156,12 +172,16 @@ extern "C" int sch_dp_config(int frame_w, int frame_h, int slice_w, int slice_h,
   return sch_config_legal(f.cfg, nullptr) ? 1 : 0;
 }
 
+// Selects the image that sch_dp_encode codes: 0 tiles, 1 sine wave
+extern "C" void sch_dp_image(int kind) { frame().image = kind; }
+
 // Encodes a synthetic image with every mode allowed. Returns the number of
 // memory bytes.
 extern "C" int sch_dp_encode(int seed) {
   Frame& f = frame();
-  const std::vector<uint32_t> rgb = make_image(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth,
-                                               uint32_t(seed));
+  const std::vector<uint32_t> rgb =
+      f.image == 1 ? make_wave(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth)
+                   : make_image(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth, uint32_t(seed));
   f.mem.clear();
   sch_encode(f.cfg, rgb, f.mem, nullptr);
   return int(f.mem.size());

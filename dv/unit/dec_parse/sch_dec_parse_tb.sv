@@ -21,6 +21,10 @@ module sch_dec_parse_tb #(
     parameter int FRAMES        = 2,
     parameter int REQUIRE_WIDE  = 0,
     parameter int LATENCY       = 40,
+    // The sine wave of the model with the reset QP table, and with THROUGHPUT
+    // no output stall past line 0
+    parameter bit WAVE          = 1'b0,
+    parameter bit STALL_FREE    = 1'b0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
 );
@@ -241,6 +245,16 @@ module sch_dec_parse_tb #(
       qpt_qp[i] = i % 3 == 1 ? $urandom_range(31, QpMax + 1) : $urandom_range(QpMax);
     end
     for (int i = 0; i < 16; i++) begin
+      cfg.qpt[i].th = ThW'(qpt_th[i]);
+      cfg.qpt[i].qp = QpW'(qpt_qp[i]);
+    end
+  endfunction
+
+  // The table after reset
+  function automatic void reset_table();
+    for (int i = 0; i < 16; i++) begin
+      qpt_th[i] = 1200 * i - 12000;
+      qpt_qp[i] = i < 3 ? 0 : i - 3;
       cfg.qpt[i].th = ThW'(qpt_th[i]);
       cfg.qpt[i].qp = QpW'(qpt_qp[i]);
     end
@@ -635,6 +649,7 @@ module sch_dec_parse_tb #(
     input int qp_init,
     input int has_bp
   );
+  import "DPI-C" function void sch_dp_image(input int kind);
   import "DPI-C" function int sch_dp_encode(input int seed);
   import "DPI-C" function void sch_dp_resize(input int bytes);
   import "DPI-C" function void sch_dp_set_byte(
@@ -712,6 +727,7 @@ module sch_dec_parse_tb #(
       sch_dp_resize(mem.size());
       foreach (mem[i]) sch_dp_set_byte(i, mem[i]);
     end else begin
+      sch_dp_image(WAVE ? 1 : 0);
       size = sch_dp_encode($urandom());
       if (size < mem.size()) $fatal(1, "the model wrote %0d bytes of %0d", size, mem.size());
       foreach (mem[i]) mem[i] = 8'(sch_dp_byte(i));
@@ -1276,6 +1292,11 @@ module sch_dec_parse_tb #(
         fail($sformatf("parse took %0d cycles for %0d blocks", block_span, expected.size()));
       end
       // line 0 of the first block row leaves at the block rate, so it is not timed
+      if (STALL_FREE && beat_span != FrameBeats - FRAME_W / 4 - 1) begin
+        fail($sformatf(
+             "output stalled %0d clocks in the last %0d beats",
+             beat_span - (FrameBeats - FRAME_W / 4 - 1), FrameBeats - FRAME_W / 4));
+      end
       if (beat_span > (FrameBeats - FRAME_W / 4) * 26 / 25 + 16) begin
         fail($sformatf(
              "output took %0d cycles for the last %0d beats", beat_span, FrameBeats - FRAME_W / 4));
@@ -1442,7 +1463,8 @@ module sch_dec_parse_tb #(
     mem       = new[Spr * Sr * SliceBytes];
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
-    random_table();
+    if (WAVE) reset_table();
+    else random_table();
     for (int s = 0; s < Spr * Sr; s++) begin
       if (CORRUPT) begin
         int ones;
@@ -1471,7 +1493,8 @@ module sch_dec_parse_tb #(
           model_modes[ModeMid], model_modes[ModeTwo]);
       if (model_blocks != expected.size()) fail("the model did not report every block");
       for (int mode = 0; mode < 5; mode++) begin
-        if (model_modes[mode] == 0 && (mode != ModeBp || SCH_HAS_BP)) begin
+        // the smooth wave needs no mode of its own
+        if (model_modes[mode] == 0 && !WAVE && (mode != ModeBp || SCH_HAS_BP)) begin
           fail($sformatf("the model frame holds no block of mode %0d", mode));
         end
       end
