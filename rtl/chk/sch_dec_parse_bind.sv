@@ -52,7 +52,10 @@ bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
     .back_col       (u_buffer.col[1]),
     .back_next_line (u_buffer.next_line[1]),
     .back_drop      (u_buffer.drop[1]),
-    .back_pending   (u_buffer.pending && u_buffer.pending_buffer)
+    .back_pending   (u_buffer.pending && u_buffer.pending_buffer),
+    .held_count     (u_fetch.held_count),
+    .write_force    (u_fetch.write_force),
+    .write_take     (u_fetch.write_take)
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (

@@ -28,7 +28,10 @@ module sch_dec_parse_window_chk
     input logic [   SliceColW-1:0]                      back_col,
     input logic [    LinePtrW-1:0]                      back_next_line,
     input logic [   LineByteW-1:0]                      back_drop,
-    input logic                                         back_pending
+    input logic                                         back_pending,
+    input logic [             1:0]                      held_count,
+    input logic                                         write_force,
+    input logic                                         write_take
 );
 
   // the buffer consumed by the running segment
@@ -54,6 +57,15 @@ module sch_dec_parse_window_chk
     )) alloc[c] - landed[c] <= LinePtrW'(BufferLines))
     else $error("%m: column %0d landed past its allocation", c);
   end
+
+  // landing-line hold
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) held_count <= 2'd2)
+  else $error("%m: %0d landing lines held in a hold of two", held_count);
+
+  a_forced_write :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) write_force |-> write_take)
+  else $error("%m: a forced write of a held line was not taken");
 
   a_no_stray_beat :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat_take |-> outstanding != '0)
