@@ -530,3 +530,117 @@ worked. The findings are listed in the following table.
        of the next block.
      - ``decide_late`` (its DPCM evaluator holds the result until the next
        block's offset 6)
+
+8 Review of Release 1.0
+=======================
+
+Release 1.0 was reviewed against the requirements, the interface datasheet,
+the design description and its own runs. A reviewer built concrete cases at
+the top-level ports (DEC_EN changed around a format change, a one-block last
+slice at full rate, one-clock resets during traffic) and read the test
+runner, the known-issue list and the layout constraints. The findings are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A full frame with a new format set is taken with DEC_EN clear, and
+       DEC_EN is set while it is written. The decoder starts at once with
+       the old committed set, and the row interlock lets it read a row of
+       the new layout that is half written. In the same way, a format
+       change whose SOF is held for a running decoder frame is taken as
+       soon as DEC_EN is cleared, while that frame still reads the old
+       layout. The format-change term of the register block included
+       DEC_EN.
+     - serious
+     - A format change no longer depends on DEC_EN. Its SOF is held while a
+       decoder frame runs, and no decoder frame starts from its take until
+       it has committed (interface datasheet, section 3.5).
+     - ``tb_format_dec_en_late``, ``tb_format_dec_en_clear``,
+       ``tb_format_dec_en_early``, ``regs_default``
+   * - R2
+     - A format-changing SOF is held for a running decoder frame, and
+       STATUS is read during the hold. FMT_HOLD reads 0, because it was set
+       only by the take.
+     - minor
+     - FMT_HOLD is also set from the clock after such a SOF is first held
+       (interface datasheet, section 4.3).
+     - ``tb_format_hold_status``, ``regs_default``
+   * - R3
+     - A 72x240 frame of 64x4 slices at 10 bpp, decoded from memory that
+       answers in 40 clocks with the sink always ready. The output misses a
+       clock at the 8-pixel slice of lines 200, 204, 216 and 232, and 73
+       times in a 72x1080 frame. The lookahead buffer asked for
+       its next line a clock after the step that made room for it, and a
+       line is used two clocks after its read, so step 2 of the one-block
+       segment waited a clock. Nine blocks per block row leave the decoder
+       no spare rate, and the lost clocks used up the head start of the
+       first block row.
+     - serious
+     - A buffer asks for a line in the clock of the step that makes its
+       room, and the fetch holds two landing lines instead of one, so that
+       a burst of landing lines cannot take the port from the lookahead of
+       a fresh segment (design description, sections 8.1 and 8.2).
+     - ``tb_dec_rate_72``, ``tb_dec_rate_72_1080``, ``tb_dec_rate_1912``
+       and ``dec_parse_wave_rate``
+   * - R4
+     - A one-clock reset while the mux writes a zero fill. The zero queue
+       checker compared the slice size from before the reset with its reset
+       value, and fourteen further properties failed after one-clock resets
+       because their ``disable iff`` read ``rst_n`` after the edge that
+       samples it. The design's data was right in every case.
+     - minor
+     - Every bound-checker property is disabled by the sampled ``rst_n``,
+       and each property that looks back a clock also requires ``rst_n``
+       high in that clock.
+     - ``tb_reset_zero_fill``, ``tb_reset_pulse``, ``mux_fill_reset``,
+       ``sva_mux_fill_reset``
+   * - R5
+     - A one-clock reset during traffic. ``m_axis_tvalid``,
+       ``m_axi_awvalid``, ``m_axi_arvalid``, ``m_axi_wvalid``,
+       ``m_axi_bready`` and ``m_axi_rready`` came from flops with a
+       synchronous reset and stayed high in the clock in which ``rst_n`` was
+       low, so a sink could take a transfer at the reset edge.
+     - serious
+     - Each of these outputs is gated with ``rst_n``, as ``s_axis_tready``,
+       ``pready`` and ``irq`` were. The testbench's quiet check starts at the
+       first clock of a reset.
+     - ``tb_reset_pulse``, and the quiet check in every top-level test
+   * - R6
+     - A listed known issue excused any failure of its test, so a corrupted
+       slice, a failed assertion or a hang on the Co noise frame would have
+       passed.
+     - serious
+     - A known issue names the one expectation it excuses, and any other
+       failure of a listed test fails the run (test plan, section 2).
+     - ``tb_throughput_1912_co`` and ``tb_throughput_1912_co_rs``
+   * - R7
+     - Every port of every unit layout has a maximum delay of 30 % of the
+       period, so the two sides of a path between units may use 17.5 ns
+       together, and no load, drive or input transition is set. The paths
+       between units are timed only by the synthesis estimate of the whole
+       design.
+     - serious
+     - None. The layouts stay unit by unit, and the README lists the paths
+       between units as untimed by any layout.
+     - none
+   * - R8
+     - Eleven statements of the interface datasheet and the slice format
+       specification did not hold for the design as written or left a rule
+       to guess: the wait for the previous frame before a SOF, the clock of
+       a frame's completion, stalls on corrupted data, strobes low for
+       another burst, the clamp of the DPCM predictor choice, unlisted bits,
+       WC with ``pstrb``, the end of a frame's last line, the input of a
+       refused frame, an illegal partial update and the disabled encoder.
+     - minor
+     - The documents now state what the design does (interface datasheet,
+       sections 2.2, 3.1 to 3.6, 4.1, 4.3 and 4.5; slice format
+       specification, section 3.5).
+     - none, documents only
