@@ -1415,10 +1415,14 @@ its retire.
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 994,938 cells, of them 99,354 registers, and
-17.25 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.02 ns to spare by
-the layout estimate. The latest path runs from the decision's ``last_dpcm``
-into a line 1 step register of the DPCM evaluator (section 11.4). Paths that
+synth``. Built flat it has 996,628 cells, of them 99,623 registers, and
+17.28 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.005 ns to spare by
+the layout estimate. The latest path runs inside the reconstruction, from its
+block input register ``in_blk`` to a register of its preparation stage
+``pre``. In the run before the repairs of the parser lookahead, the format
+hold and the reset outputs it met by 0.02 ns, with the latest path from the
+decision's ``last_dpcm`` into a line 1 step register of the DPCM evaluator
+(section 11.4). Paths that
 missed the clock in earlier runs were rebuilt. The line 1 step of the
 reconstruction's DPCM wavefront missed by 0.35 ns until its samples were
 rebuilt from thresholds (section 8.5). The DPCM evaluator's stage select
@@ -1442,29 +1446,31 @@ most 100,000 registers, which the flat build now meets.
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
-across the borders. The run after the cuts has 1,004,747 cells in all and
-meets 12.5 ns by 0.11 ns. The run before them had 1,072,478 cells and met by
-0.25 ns. Area is in mm², and the macros are counted in the area.
+across the borders. Column "after" comes from a run of the present RTL, after
+the cuts and after the repairs of the parser lookahead, the format hold and
+the reset outputs, which has 1,008,557 cells in all and meets 12.5 ns by
+0.23 ns. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
+is in mm², and the macros are counted in the area.
 
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 Unit            Cells       Cells       Registers   Registers   Area     Area     Macros   Macros
                 before      after       before      after       before   after    before   after
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
-sch_regs        17,520      17,414      3,259       3,259       0.29     0.29     0        0
-sch_ingest      19,608      19,756      3,876       3,876       0.94     0.94     4        4
-sch_enc_nbr     41,601      37,431      6,984       6,165       1.92     1.26     9        5
-sch_ev_mp       15,281      19,727      1,959       2,948       0.22     0.30     0        0
-sch_ev_xform    71,768      73,413      9,080       9,754       1.03     1.07     0        0
-sch_ev_bp       171,167     167,962     17,641      12,267      2.31     2.07     0        0
-sch_ev_dpcm     106,982     103,110     9,277       8,842       1.37     1.32     0        0
-sch_decide      83,318      47,857      17,252      6,782       1.44     0.72     0        0
-sch_ent_enc     12,906      12,874      1,621       1,621       0.18     0.18     0        0
-sch_mux         199,469     178,817     26,303      17,686      3.13     2.67     1        2
-sch_fm_agent    9,694       9,739       1,633       1,633       0.15     0.15     0        0
-sch_dec_parse   147,135     145,228     14,974      13,626      2.75     2.68     6        6
-sch_dec_recon   167,649     162,901     11,594      9,467       2.64     2.50     4        4
-sch_dec_out     7,547       7,514       1,482       1,482       1.18     1.18     4        4
-Total           1,071,645   1,003,743   126,935     99,408      19.54    17.33    28       25
+sch_regs        17,520      17,388      3,259       3,260       0.29     0.29     0        0
+sch_ingest      19,608      19,733      3,876       3,876       0.94     0.94     4        4
+sch_enc_nbr     41,601      37,568      6,984       6,165       1.92     1.26     9        5
+sch_ev_mp       15,281      19,704      1,959       2,948       0.22     0.30     0        0
+sch_ev_xform    71,768      73,531      9,080       9,754       1.03     1.07     0        0
+sch_ev_bp       171,167     167,994     17,641      12,267      2.31     2.07     0        0
+sch_ev_dpcm     106,982     102,691     9,277       8,842       1.37     1.32     0        0
+sch_decide      83,318      47,705      17,252      6,782       1.44     0.71     0        0
+sch_ent_enc     12,906      12,801      1,621       1,621       0.18     0.18     0        0
+sch_mux         199,469     180,065     26,303      17,686      3.13     2.67     1        2
+sch_fm_agent    9,694       9,734       1,633       1,633       0.15     0.15     0        0
+sch_dec_parse   147,135     148,199     14,974      13,888      2.75     2.71     6        6
+sch_dec_recon   167,649     162,844     11,594      9,467       2.64     2.51     4        4
+sch_dec_out     7,547       7,585       1,482       1,482       1.18     1.18     4        4
+Total           1,071,645   1,007,542   126,935     99,671      19.54    17.36    28       25
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 
 The midpoint, transform and block-prediction evaluators grew by the holds
@@ -1496,8 +1502,8 @@ is 0, and the minimum input delay is the clock insertion delay
 by a flip-flop of another unit on the same clock tree, so it cannot change
 before the clock reaches that flip-flop. The check of each layout reports the
 earliest clock at its flip-flops at the fast corner (column Clock of the
-results below), and the value lies below the smallest of these, 0.21 ns in
-``sch_fm_agent`` (0.19 ns in an earlier run of the same unit). The SRAM
+results below), and the value lies below the smallest of these, 0.222 ns in
+``sch_ent_enc`` (0.19 ns in an earlier run of ``sch_fm_agent``). The SRAM
 macros are left out of that figure, because their read data leaves them more
 than 2 ns after their clock. The clock reaches the flip-flops of the larger
 units later (0.96 ns in ``sch_enc_nbr``), so for them the value is conservative,
@@ -1560,7 +1566,7 @@ Clock is the earliest clock at a flip-flop at the fast corner, in ns.
 Unit           Cells    Area   Die    Util.  Setup  Hold   Setup  Hold   Clock  DRC  Equivalence  Result
                         (mm²)  (mm²)  (%)    slow   slow   fast   fast   fast
 =============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
-sch_regs       20,593   0.309  0.770  43.7   1.131  0.294  3.568  0.166  0.235  0    proved       passed
+sch_regs       21,067   0.310  0.771  43.9   1.342  0.270  3.613  0.158  0.234  0    proved       passed
 sch_ingest     24,735   0.980  2.447  42.0   1.412  0.062  3.615  0.036  0.452  0    proved       passed
 sch_enc_nbr    63,936   1.548  9.557  16.6   0.116  0.315  3.397  0.137  0.963  0    proved       passed
 sch_ev_mp      25,651   0.354  0.851  45.1   1.568  0.366  4.491  0.146  0.261  0    proved       passed
@@ -1570,10 +1576,10 @@ sch_ev_dpcm    113,503  1.416  3.432  43.0   0.128  0.320  5.151  0.157  0.431  
 sch_decide     88,991   1.220  6.552  19.2   0.562  0.058  3.593  0.054  0.575  0    proved       passed
 sch_ent_enc    15,192   0.210  0.506  46.3   3.152  0.289  4.274  0.176  0.222  0    proved       passed
 sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
-sch_fm_agent   11,716   0.172  0.429  45.0   2.610  0.275  6.163  0.171  0.212  0    proved       passed
-sch_dec_parse  167,485  2.854  6.976  42.1   0.337  0.147  3.588  0.103  0.598  0    proved       passed
+sch_fm_agent   11,793   0.172  0.428  45.2   2.217  0.322  4.497  0.167  0.225  0    proved       passed
+sch_dec_parse  164,677  2.859  7.022  41.9   0.820  0.172  3.913  0.110  0.637  0    proved       passed
 sch_dec_recon  175,288  2.626  6.443  42.0   0.654  0.065  4.110  0.102  0.437  0    proved       passed
-sch_dec_out    11,316   1.228  3.072  41.7   0.213  0.288  2.953  0.153  0.568  0    proved       passed
+sch_dec_out    11,076   1.224  3.073  41.5   0.339  0.157  3.022  0.141  0.464  0    proved       passed
 =============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
 
 A unit passes when every net is routed, the router reports no DRC violation,
@@ -1599,10 +1605,18 @@ the RTL to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30
 minutes, while its two steps took 7 minutes and 24 s (``make
 pnr-sch_ev_dpcm``).
 
-Every row comes from the RTL after the storage cuts of the neighbour store,
-the four evaluators, the decision, the mux, the parser and the reconstruction,
-and after the candidate hand-off. The units that these changes left alone were
-laid out before them, on the same RTL.
+Every row comes from the present RTL. The rows of ``sch_regs``,
+``sch_fm_agent``, ``sch_dec_parse`` and ``sch_dec_out`` were laid out after
+the repairs of the format hold, the reset outputs and the parser lookahead.
+The other units, which these repairs left alone, were laid out before them
+on the same RTL.
+
+Each layout times its own unit against the port delays of the constraints
+alone. A path between two units may therefore use 8.75 ns in each of the two
+layouts, 17.5 ns in all, and neither layout sees the wire or the load between
+them, because the constraints set no load, drive or input transition. No
+layout times these paths. They are timed only by the synthesis estimate of
+the whole design (section 12).
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for
@@ -1806,12 +1820,9 @@ check that the ten control outputs are known: ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
 A run with any of them unknown fails and ends there.
 
-The results on the flat netlist of the RTL before the storage cuts of
-section 12 (``make synth``, 1,058,752 cells, 126,566 registers and 28 SRAM
-macros) are listed in the following table (``make pnr-gls-top-<test>``).
-Both runs passed again, with the same control outputs after reset, on the
-flat netlist of the RTL after the cuts (994,938 cells, 99,354 registers and
-25 SRAM macros).
+The results on the flat netlist of the present RTL (``make synth``, 996,628
+cells, 99,623 registers and 25 SRAM macros) are listed in the following
+table (``make pnr-gls-top-<test>``).
 
 ======  =====  ==============================  ======  ======
 Test    Reset  Control outputs after reset     Clocks  Result
@@ -1823,13 +1834,17 @@ reset   1      known, ``pready`` alone high    1,217   passed
 Each run checked 4 slices, 1,536 output pixels in one frame, 184 AXI
 transfers and 55 register values. The RTL run checks the same slices,
 pixels and transfers, and 96 blocks each way besides. Before the first
-clock, six of the ten control outputs were x. Both runs together took about
-one minute and at most 1.6 GB. Both tests also passed on the netlist of a
-run that keeps the fourteen units of section 12 apart (``SYNTH_KEEP``).
+clock, every control output was already low, because the valid and ready
+outputs are gated with ``rst_n`` (interface datasheet, section 3.7). Both
+tests also passed on the netlist of a run that keeps the fourteen units of
+section 12 apart (``SYNTH_KEEP``).
 
 The checks were probed with the deliberate test bugs of the following
 table, each applied to a copy of the netlist and never to the design or the
-build. Each probe was run on both netlists with the same result.
+build. The probes were run on the flat and the kept netlists of the RTL
+before the repairs of the parser lookahead, the format hold and the reset
+outputs, with the same result on both, and were not repeated on the present
+netlist.
 
 ============================================  ======  ==========================================
 Change in a copy of the netlist               Test    Result

@@ -79,10 +79,10 @@ Every Verilator test builds its testbench with line, branch and cover-point
 coverage on and its C++ unoptimized, and `make coverage` merges the data of
 these runs with the scenarios it runs on its own builds of the top-level
 testbench, so each unit testbench is built and run once for both targets. A
-Verilator test that fails, even one listed as a known issue, fails `make
-coverage` as well. `make mutants` applies each one-line fault of
-`dv/mutants/table.tsv` (deliberate test bugs, applied to copies of the tree
-only) and runs the test named for it, or proves the mutant equivalent where
+Verilator test that fails fails `make coverage` as well, even where its only
+failure is the expectation excused by a known issue. `make mutants` applies
+each one-line fault of `dv/mutants/table.tsv` (deliberate test bugs, applied
+to copies of the tree only) and runs the test named for it, or proves the mutant equivalent where
 the row says so. `make formal` runs the SymbiYosys proofs of `dv/formal/`.
 `make synth` synthesizes the whole design at the slow corner, and `make -f
 dv/model/model.mk model-quality` measures image quality with the reference
@@ -116,10 +116,12 @@ frame.
 | Encoder and decoder, same slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_1912_cap`) |
 | Encoder and decoder, 1920x1080, 64x4 slices, 10-bit noise near the cost cap | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_64_cap`) |
 | Encoder and decoder, 64x1080, one slice column at 8 and 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_narrow`) |
+| Decoder from memory, 72x240 and 72x1080, 64x4 slices, 10 bpp, wave image | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_72`, `tb_dec_rate_72_1080`) |
+| Decoder from memory, 1920x240, 1912x2 slices beside an 8-pixel slice, 10 bpp, wave image | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_1912`) |
 | Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
-| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 99,354 (before the storage cuts 126,566) | `synth` |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.02 ns (994,938 cells, 99,354 registers, 17.25 mm² with 25 SRAM macros) | `synth` |
-| Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen | `pnr` (one `pnr-<unit>` run each) |
+| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 99,623 (before the storage cuts 126,566) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (996,628 cells, 99,623 registers, 17.28 mm² with 25 SRAM macros) | `synth` |
+| Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen inside each unit; paths between units not timed by any layout (see known issues) | `pnr` (one `pnr-<unit>` run each) |
 | Gate-level runs, zero delay | pass | unit tests on routed netlists 6 of 6 (`sch_regs`, `sch_dec_out`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
@@ -135,7 +137,11 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-Two tests fail as known issues, listed in `dv/known_issues.txt`.
+Two tests fail as known issues, listed in `dv/known_issues.txt` with the one
+expectation that each excuses (`encoder sustains four pixels per clock`). Any
+other failure of a listed test, such as a slice or pixel that differs from
+the model, a failed assertion or a watchdog stop, fails `make test` (test
+plan, section 2).
 
 * The encoder misses four pixels per clock on a frame of 1912-pixel slices
   beside an 8-pixel slice at 10 bpp when Co is full-range noise in two runs
@@ -170,7 +176,7 @@ Two tests fail as known issues, listed in `dv/known_issues.txt`.
   functions, so the coverage figures count about 1,060 line points and
   overstate how much of the logic ran.
 * Timing is the synthesis estimate for the whole design. The flat run meets
-  12.5 ns by 0.02 ns and the run that keeps every unit apart by 0.11 ns, and
+  12.5 ns by 0.01 ns and the run that keeps every unit apart by 0.23 ns, and
   runs of nearly the same RTL have given between +0.01 and +0.25 ns, so the
   margin is thin. The layouts are of single units (design description,
   section 12.1). Their minimum input delay of 0.18 ns is the earliest
@@ -180,6 +186,13 @@ Two tests fail as known issues, listed in `dv/known_issues.txt`.
   and 13 % to hold their pins, and `sch_ingest` meets fast-corner hold by
   only 0.036 ns. Each routed netlist is proved equal to its RTL in two steps
   through the unit's synthesized netlist, not in one.
+* No layout times the paths between units. Every port of every unit layout
+  has a maximum delay of 30 % of the period, so the two sides of a path
+  between two units may use 17.5 ns together, and the constraints set no
+  load, drive or input transition, so the wire and the load between units
+  are timed in neither layout. The only figure for these paths is the
+  synthesis estimate of the whole design (`make synth`), which meets 12.5 ns
+  by 0.01 ns over all its paths.
 * The gate-level runs of the whole design use the netlist of synthesis, not
   of a layout, run with zero delay, cover the default build and one small
   frame, and cannot run the block checks or the bound checkers, because
