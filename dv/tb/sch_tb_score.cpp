@@ -792,19 +792,24 @@ extern "C" int tb_enc_last_headroom(int id) {
 
 // Loads the model's encoding of an image straight into frame memory, as
 // memory filled by other means. Returns the set of modes used.
-extern "C" int tb_mem_load(const char* spec, int seed, int mask) {
-  SchConfig cfg = working_config();
-  cfg.partial = false;
-  cfg.mode_mask = unsigned(mask);
-  cfg.has_bp = true;
-  const Image image = make_image(spec, cfg.frame_w, cfg.frame_h, cfg.depth, uint64_t(seed));
+int tb::load_coded(const SchConfig& cfg, const Image& image, size_t* block_count) {
   std::vector<uint8_t> mem;
   std::vector<BlockInfo> blocks;
   sch_encode(cfg, image.pixels, mem, &blocks);
   memory().load(cfg.fm_base, mem);
   int modes = 0;
   for (const BlockInfo& info : blocks) modes |= 1 << info.mode;
+  if (block_count) *block_count = blocks.size();
   return modes;
+}
+
+extern "C" int tb_mem_load(const char* spec, int seed, int mask) {
+  SchConfig cfg = working_config();
+  cfg.partial = false;
+  cfg.mode_mask = unsigned(mask);
+  cfg.has_bp = true;
+  const Image image = make_image(spec, cfg.frame_w, cfg.frame_h, cfg.depth, uint64_t(seed));
+  return load_coded(cfg, image);
 }
 
 // Corrupts the slice data, bytes 0 to B/8 - 1 of each slice, of the working

@@ -401,13 +401,9 @@ extern "C" int tb_mem_load_waves(int mask) {
     return 0;
   }
   const Image image = wave_image(cfg.frame_w, cfg.frame_h);
-  std::vector<uint8_t> mem;
-  std::vector<BlockInfo> blocks;
-  sch_encode(cfg, image.pixels, mem, &blocks);
-  memory().load(cfg.fm_base, mem);
-  int modes = 0;
-  for (const BlockInfo& info : blocks) modes |= 1 << info.mode;
-  note("wave image of %dx%d: %zu blocks coded, modes 0x%02x", cfg.frame_w, cfg.frame_h,
-       blocks.size(), modes);
+  size_t blocks = 0;
+  const int modes = load_coded(cfg, image, &blocks);
+  note("wave image of %dx%d: %zu blocks coded, modes 0x%02x", cfg.frame_w, cfg.frame_h, blocks,
+       modes);
   return modes;
 }
