@@ -395,7 +395,8 @@ taken at each of its frame starts. The committed set is updated in two ways.
 beat. ``FMT_HOLD`` is set for a format change (section 3.5) from the clock
 after its SOF is first held for a running decoder frame, with no encoder
 frame busy, until the frame has been committed. A format change whose SOF is
-taken without a hold sets it from the clock after the take.
+taken without a hold sets it from the clock after the take. A held SOF does
+not set it while the check of section 3.6 runs.
 
 4.4 Interrupts
 --------------
