@@ -1963,13 +1963,19 @@ endtask
 // Decoder rate on memory filled by the model
 // =============================================================================
 
-import "DPI-C" function int tb_mem_load_waves(input int mask);
+import "DPI-C" function int tb_mem_load_wave(
+  input int mask,
+  input int fx_milli,
+  input int fy_milli,
+  input int offset
+);
 
-// Memory holds the model's coding of the wave image at QP_INIT 4 and the
-// decoder alone runs one frame into a panel that is always ready. Every
-// pixel is checked, and every clock from the first beat to the last must
-// carry a beat.
-task automatic decode_rate(input tb_cfg_t cfg);
+// Memory holds the model's coding of a wave image (frequencies fx and fy in
+// thousandths) at QP_INIT qp, and the decoder alone runs one frame into a
+// panel that is always ready. Every pixel is checked, and every clock from
+// the first beat to the last must carry a beat.
+task automatic decode_rate(input tb_cfg_t cfg, input int qp = 4, input int fx_milli = 200,
+                           input int fy_milli = 280, input int offset = 84);
   int  beats;
   int  modes;
   int  gaps;
@@ -1981,10 +1987,10 @@ task automatic decode_rate(input tb_cfg_t cfg);
   tb_axi_timing(40, 0, 0, 0, 0);
   beats = cfg.frame_w * cfg.frame_h / 4;
   cycle_limit = cycle + 20 * beats + 200_000;
-  cfg.qp_init = 4;
+  cfg.qp_init = qp;
   configure(cfg);
   commit();
-  modes = tb_mem_load_waves(MaskAll);
+  modes = tb_mem_load_wave(MaskAll, fx_milli, fy_milli, offset);
   expect_true($sformatf("the wave image codes modes 0x%02h", modes), modes != 0);
 
   decode(1);
@@ -2255,6 +2261,8 @@ task automatic run_test();
     "dec_rate_72": decode_rate(cfg_make(72, 240, 64, 4, 1, 10, 32'h1000_0000));
     "dec_rate_72_1080": decode_rate(cfg_make(72, 1080, 64, 4, 1, 10, 32'h1000_0000));
     "dec_rate_1912": decode_rate(cfg_make(1920, 240, 1912, 2, 1, 10, 32'h1000_0000));
+    "dec_rate_200": decode_rate(cfg_make(200, 600, 64, 6, 1, 10, 32'h1000_0000), 6, 250, 280, 110);
+    "dec_rate_248": decode_rate(cfg_make(248, 480, 120, 4, 1, 10, 32'h1000_0000), 6, 350, 70, 14);
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

@@ -111,6 +111,8 @@ $(eval $(call tb_test_once,throughput_64_cap,throughput_64_cap,default,158))
 $(eval $(call tb_test,dec_rate_72,dec_rate_72,default,148))
 $(eval $(call tb_test,dec_rate_72_1080,dec_rate_72_1080,default,149))
 $(eval $(call tb_test,dec_rate_1912,dec_rate_1912,default,150))
+$(eval $(call tb_test,dec_rate_200,dec_rate_200,default,168))
+$(eval $(call tb_test,dec_rate_248,dec_rate_248,default,169))
 
 # Corner cases of the storage cuts
 $(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))

@@ -369,9 +369,9 @@ extern "C" int tb_slot_end_count(const char* spec, int seed, int least) {
 namespace tb {
 namespace {
 
-// R = (sin(0.2 (x + 84)) cos(0.28 (y + 84)) + 1) * 1023 / 2, G = R / 2 and
-// B = 1023 - R, each truncated to an integer and clamped to 10 bits
-Image wave_image(int width, int height) {
+// R = (sin(fx (x + offset)) cos(fy (y + offset)) + 1) * 1023 / 2, G = R / 2
+// and B = 1023 - R, each truncated to an integer and clamped to 10 bits
+Image wave_image(int width, int height, double fx, double fy, int offset) {
   Image image;
   image.width = width;
   image.height = height;
@@ -379,7 +379,7 @@ Image wave_image(int width, int height) {
   image.pixels.assign(size_t(width) * height, 0);
   for (int y = 0; y < height; ++y)
     for (int x = 0; x < width; ++x) {
-      const double wave = std::sin(0.2 * (x + 84)) * std::cos(0.28 * (y + 84));
+      const double wave = std::sin(fx * (x + offset)) * std::cos(fy * (y + offset));
       const int red = std::min(std::max(int((wave + 1.0) * 1023.0 / 2.0), 0), 1023);
       image.at(x, y) = pack_rgb(red, red / 2, 1023 - red);
     }
@@ -389,10 +389,11 @@ Image wave_image(int width, int height) {
 }  // namespace
 }  // namespace tb
 
-// Loads the model's coding of the wave image, with the modes of mask, into
-// frame memory for the working configuration, as memory filled by other
-// means. Returns the set of modes used.
-extern "C" int tb_mem_load_waves(int mask) {
+// Loads the model's coding of the wave image, with the modes of mask and the
+// frequencies fx and fy given in thousandths, into frame memory for the
+// working configuration, as memory filled by other means. Returns the set of
+// modes used.
+extern "C" int tb_mem_load_wave(int mask, int fx_milli, int fy_milli, int offset) {
   SchConfig cfg = working_config();
   cfg.partial = false;
   cfg.mode_mask = unsigned(mask);
@@ -400,10 +401,12 @@ extern "C" int tb_mem_load_waves(int mask) {
     fail("the wave image needs 10-bit samples, the working format has %d", cfg.depth);
     return 0;
   }
-  const Image image = wave_image(cfg.frame_w, cfg.frame_h);
+  const Image image =
+      wave_image(cfg.frame_w, cfg.frame_h, fx_milli / 1000.0, fy_milli / 1000.0, offset);
   size_t blocks = 0;
   const int modes = load_coded(cfg, image, &blocks);
-  note("wave image of %dx%d: %zu blocks coded, modes 0x%02x", cfg.frame_w, cfg.frame_h, blocks,
-       modes);
+  note("wave image of %dx%d (%d/1000, %d/1000, offset %d), QP_INIT %d: %zu blocks coded, "
+       "modes 0x%02x",
+       cfg.frame_w, cfg.frame_h, fx_milli, fy_milli, offset, cfg.qp_init, blocks, modes);
   return modes;
 }
