@@ -157,13 +157,12 @@ module sch_dec_parse
   // ===========================================================================
 
   logic                                          write_valid;
-  logic                                          write_force;
   logic                                          write_take;
   logic     [      SliceColW-1:0]                write_col;
   logic     [    BufferAddrW-1:0]                write_line;
   logic     [          LineW-1:0]                write_data;
-  logic     [                1:0][SliceColW-1:0] query_col;
-  logic     [                1:0][ LinePtrW-1:0] query_landed;
+  logic     [                2:0][SliceColW-1:0] query_col;
+  logic     [                2:0][ LinePtrW-1:0] query_landed;
   logic     [      SliceColW-1:0]                base_col;
   logic     [      SliceRowW-1:0]                base_row;
   logic                                          base_valid;
@@ -176,7 +175,7 @@ module sch_dec_parse
   logic     [      SliceRowW-1:0]                slice_end_row;
 
   logic                                          load_valid;
-  logic                                          load_back;
+  logic     [                1:0]                load_buffer;
   logic     [      SliceColW-1:0]                load_col;
   logic     [       LinePtrW-1:0]                load_line;
   logic     [      LineByteW-1:0]                load_drop;
@@ -198,6 +197,10 @@ module sch_dec_parse
   logic     [      SliceColW-1:0]                next_col;
   logic                                          next_fresh;
   logic     [      SliceRowW-1:0]                next_slice_row;
+  logic                                          later_exists;
+  logic     [      SliceColW-1:0]                later_col;
+  logic                                          later_fresh;
+  logic     [      SliceRowW-1:0]                later_slice_row;
 
   block_t                                        block_in;
   block_t                                        block_out;
@@ -213,7 +216,6 @@ module sch_dec_parse
       .frame_run     (frame_run),
       .idle          (fetch_idle),
       .write_valid   (write_valid),
-      .write_force   (write_force),
       .write_take    (write_take),
       .write_col     (write_col),
       .write_line    (write_line),
@@ -237,13 +239,12 @@ module sch_dec_parse
       .rst_n        (rst_n),
       .window_shift (frame.window_shift),
       .write_valid  (write_valid),
-      .write_force  (write_force),
       .write_take   (write_take),
       .write_col    (write_col),
       .write_line   (write_line),
       .write_data   (write_data),
       .load_valid   (load_valid),
-      .load_back    (load_back),
+      .load_buffer  (load_buffer),
       .load_col     (load_col),
       .load_line    (load_line),
       .load_drop    (load_drop),
@@ -257,71 +258,79 @@ module sch_dec_parse
   );
 
   sch_dec_parse_seq u_seq (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame         (frame),
-      .frame_init    (frame_init),
-      .advance       (advance),
-      .step          (step),
-      .tag           (tag),
-      .segment_end   (segment_end),
-      .col           (col),
-      .seg_row       (seg_row),
-      .slice_row     (slice_row),
-      .next_exists   (next_exists),
-      .next_switch   (next_switch),
-      .next_col      (next_col),
-      .next_fresh    (next_fresh),
-      .next_slice_row(next_slice_row)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame          (frame),
+      .frame_init     (frame_init),
+      .advance        (advance),
+      .step           (step),
+      .tag            (tag),
+      .segment_end    (segment_end),
+      .col            (col),
+      .seg_row        (seg_row),
+      .slice_row      (slice_row),
+      .next_exists    (next_exists),
+      .next_switch    (next_switch),
+      .next_col       (next_col),
+      .next_fresh     (next_fresh),
+      .next_slice_row (next_slice_row),
+      .later_exists   (later_exists),
+      .later_col      (later_col),
+      .later_fresh    (later_fresh),
+      .later_slice_row(later_slice_row)
   );
 
   sch_dec_parse_demux u_demux (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame         (frame),
-      .qpt           (cfg.qpt),
-      .frame_init    (frame_init),
-      .parse_done    (parse_done),
-      .advance       (advance),
-      .step          (step),
-      .tag           (tag),
-      .segment_end   (segment_end),
-      .col           (col),
-      .seg_row       (seg_row),
-      .slice_row     (slice_row),
-      .next_exists   (next_exists),
-      .next_switch   (next_switch),
-      .next_col      (next_col),
-      .next_fresh    (next_fresh),
-      .next_slice_row(next_slice_row),
-      .load_valid    (load_valid),
-      .load_back     (load_back),
-      .load_col      (load_col),
-      .load_line     (load_line),
-      .load_drop     (load_drop),
-      .release_valid (release_valid),
-      .release_keep  (release_keep),
-      .consume       (consume),
-      .head          (head),
-      .head_bytes    (head_bytes),
-      .base_col      (base_col),
-      .base_row      (base_row),
-      .base_valid    (base_valid),
-      .base_line     (base_line),
-      .consumer_valid(consumer_valid),
-      .consumer_col  (consumer_col),
-      .consumer_line (consumer_line),
-      .slice_end     (slice_end),
-      .slice_end_col (slice_end_col),
-      .slice_end_row (slice_end_row),
-      .block_valid   (block_valid),
-      .block_ready   (block_ready),
-      .block_tag     (block_in.tag),
-      .block_qp      (block_in.qp),
-      .block_cost    (block_in.cost),
-      .block_code    (block_in.code),
-      .block_high    (block_in.high),
-      .overrun_pulse (ctl.parse_overrun)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame          (frame),
+      .qpt            (cfg.qpt),
+      .frame_init     (frame_init),
+      .parse_done     (parse_done),
+      .advance        (advance),
+      .step           (step),
+      .tag            (tag),
+      .segment_end    (segment_end),
+      .col            (col),
+      .seg_row        (seg_row),
+      .slice_row      (slice_row),
+      .next_exists    (next_exists),
+      .next_switch    (next_switch),
+      .next_col       (next_col),
+      .next_fresh     (next_fresh),
+      .next_slice_row (next_slice_row),
+      .later_exists   (later_exists),
+      .later_col      (later_col),
+      .later_fresh    (later_fresh),
+      .later_slice_row(later_slice_row),
+      .load_valid     (load_valid),
+      .load_buffer    (load_buffer),
+      .load_col       (load_col),
+      .load_line      (load_line),
+      .load_drop      (load_drop),
+      .release_valid  (release_valid),
+      .release_keep   (release_keep),
+      .consume        (consume),
+      .head           (head),
+      .head_bytes     (head_bytes),
+      .base_col       (base_col),
+      .base_row       (base_row),
+      .base_valid     (base_valid),
+      .base_line      (base_line),
+      .consumer_valid (consumer_valid),
+      .consumer_col   (consumer_col),
+      .consumer_line  (consumer_line),
+      .slice_end      (slice_end),
+      .slice_end_col  (slice_end_col),
+      .slice_end_row  (slice_end_row),
+      .block_valid    (block_valid),
+      .block_ready    (block_ready),
+      .block_tag      (block_in.tag),
+      .block_qp       (block_in.qp),
+      .block_cost     (block_in.cost),
+      .block_code     (block_in.code),
+      .block_high     (block_in.high),
+      .overrun_pulse  (ctl.parse_overrun)
   );
 
   // ===========================================================================

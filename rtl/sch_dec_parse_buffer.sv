@@ -10,38 +10,40 @@ module sch_dec_parse_buffer
     input  logic                                      rst_n,
     input  logic [   WindowShiftW-1:0]                window_shift,
     input  logic                                      write_valid,
-    input  logic                                      write_force,
     output logic                                      write_take,
     input  logic [      SliceColW-1:0]                write_col,
     input  logic [    BufferAddrW-1:0]                write_line,
     input  logic [          LineW-1:0]                write_data,
     input  logic                                      load_valid,
-    input  logic                                      load_back,
+    input  logic [                1:0]                load_buffer,
     input  logic [      SliceColW-1:0]                load_col,
     input  logic [       LinePtrW-1:0]                load_line,
     input  logic [      LineByteW-1:0]                load_drop,
     input  logic                                      release_valid,
     input  logic                                      release_keep,
     input  logic [     SlotCountW-1:0]                consume,
-    output logic [                1:0][SliceColW-1:0] query_col,
-    input  logic [                1:0][ LinePtrW-1:0] landed,
+    output logic [                2:0][SliceColW-1:0] query_col,
+    input  logic [                2:0][ LinePtrW-1:0] landed,
     output logic [          HeadW-1:0]                head,
     output logic [LookaheadCountW-1:0]                head_bytes
 );
 
-  localparam int Buffers = 2;
+  localparam int Buffers = 3;
   localparam int Front = 0;
   localparam int Back = 1;
+  localparam int Third = 2;
+  localparam int BufferW = 2;
 
   // ===========================================================================
   // Lookahead state
   // ===========================================================================
 
-  // The front buffer feeds the running segment and the back one is filled for
-  // the next. A segment switch moves the back buffer to the front, so the head
-  // always comes straight from a register. With release_keep the old front
-  // moves to the back with its lines, because the segment after next
-  // continues it and a short segment leaves too few clocks to read them again.
+  // The front buffer feeds the running segment, the back one the next and the
+  // third the one after. A segment switch moves each buffer one place forward,
+  // so the head always comes straight from a register. With release_keep the
+  // old front moves to the back with its lines instead, because the segment
+  // after next continues it and a short segment leaves too few clocks to read
+  // them again.
   logic [Buffers-1:0]                      busy;
   logic [Buffers-1:0][     LookaheadW-1:0] data;
   logic [Buffers-1:0][LookaheadCountW-1:0] bytes;
@@ -50,13 +52,18 @@ module sch_dec_parse_buffer
   logic [Buffers-1:0][      SliceColW-1:0] col;
 
   logic                                    pending;
-  logic                                    pending_buffer;
+  logic [BufferW-1:0]                      pending_buffer;
   logic [Buffers-1:0]                      load_target;
 
-  assign query_col   = col;
-  assign head        = data[Front][HeadW-1:0];
-  assign head_bytes  = bytes[Front];
-  assign load_target = {load_valid && load_back, load_valid && !load_back};
+  assign query_col  = col;
+  assign head       = data[Front][HeadW-1:0];
+  assign head_bytes = bytes[Front];
+
+  always_comb begin
+    for (int b = 0; b < Buffers; b++) begin
+      load_target[b] = load_valid && load_buffer == BufferW'(b);
+    end
+  end
 
   // ===========================================================================
   // Consumption
@@ -80,7 +87,6 @@ module sch_dec_parse_buffer
   // ===========================================================================
 
   logic [Buffers-1:0] want;
-  logic [Buffers-1:0] ready;
   logic [Buffers-1:0] grant;
 
   always_comb begin
@@ -89,28 +95,24 @@ module sch_dec_parse_buffer
       logic [LookaheadCountW+1:0] committed;
       lead = $signed(landed[b] - next_line[b]);
       committed = (LookaheadCountW + 2)'(kept_bytes[b])
-                + ((pending && pending_buffer == 1'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
+                + ((pending && pending_buffer == BufferW'(b)) ? (LookaheadCountW + 2)'(LineBytes) : '0);
       want[b]   = busy[b] && lead > 0 && 32'(committed) + LineBytes <= LookaheadBytes
                   && !load_target[b] && !(release_valid && b == Front);
-      ready[b] = 32'(committed) >= StepSlotsMax * SlotBytes;
     end
 
-    // The back reads first until it holds a full head, because a segment of
-    // one block switches to it four clocks after its load. The front waits
-    // for at most three reads meanwhile.
+    // in order of the segments that the buffers feed
     grant = '0;
-    if (!(write_valid && write_force)) begin
-      if (want[Back] && !ready[Back]) begin
-        grant[Back] = 1'b1;
-      end else if (want[Front]) begin
-        grant[Front] = 1'b1;
-      end else if (want[Back]) begin
-        grant[Back] = 1'b1;
-      end
+    if (want[Front]) begin
+      grant[Front] = 1'b1;
+    end else if (want[Back]) begin
+      grant[Back] = 1'b1;
+    end else if (want[Third]) begin
+      grant[Third] = 1'b1;
     end
   end
 
-  // a landing line waits a clock for a read unless the next one is due
+  // Landing lines take the port only when no buffer reads, and the fetch
+  // stops taking beats while its hold is full.
   assign write_take = write_valid && !(|grant);
 
   // ===========================================================================
@@ -127,16 +129,31 @@ module sch_dec_parse_buffer
   endfunction
 
   logic                   read_grant;
-  logic                   read_buffer;
+  logic [    BufferW-1:0] read_buffer;
+  logic [  SliceColW-1:0] read_col;
+  logic [BufferAddrW-1:0] read_line;
   logic [BufferAddrW-1:0] address;
   logic [      LineW-1:0] rdata;
 
+  // the grant is one-hot
+  always_comb begin
+    read_buffer = '0;
+    read_col    = '0;
+    read_line   = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (grant[b]) begin
+        read_buffer = read_buffer | BufferW'(b);
+        read_col    = read_col | col[b];
+        read_line   = read_line | next_line[b][BufferAddrW-1:0];
+      end
+    end
+  end
+
   assign read_grant = |grant;
-  assign read_buffer = grant[Back];
   assign address = write_take ? line_address(
       write_col, write_line, window_shift
   ) : line_address(
-      col[read_buffer], next_line[read_buffer][BufferAddrW-1:0], window_shift
+      read_col, read_line, window_shift
   );
 
   sch_ram_sp #(
@@ -163,11 +180,21 @@ module sch_dec_parse_buffer
   logic [   Buffers-1:0][      SliceColW-1:0] col_next;
   logic [LookaheadW-1:0]                      placed;
 
-  // One line lands per clock, so both buffers share its shifts.
+  // One line lands per clock, so the buffers share its shifts.
   always_comb begin
-    logic [LookaheadW-1:0] chunk;
-    chunk  = LookaheadW'(rdata >> (8 * 32'(drop[pending_buffer])));
-    placed = chunk << (8 * 32'(kept_bytes[pending_buffer]));
+    logic [     LookaheadW-1:0] chunk;
+    logic [      LineByteW-1:0] pending_drop;
+    logic [LookaheadCountW-1:0] pending_kept;
+    pending_drop = '0;
+    pending_kept = '0;
+    for (int b = 0; b < Buffers; b++) begin
+      if (pending_buffer == BufferW'(b)) begin
+        pending_drop = drop[b];
+        pending_kept = kept_bytes[b];
+      end
+    end
+    chunk  = LookaheadW'(rdata >> (8 * 32'(pending_drop)));
+    placed = chunk << (8 * 32'(pending_kept));
   end
 
   always_comb begin
@@ -178,7 +205,7 @@ module sch_dec_parse_buffer
       col_next[b]       = col[b];
       data_next[b]      = kept[b];
       bytes_next[b]     = kept_bytes[b];
-      if (pending && pending_buffer == 1'(b)) begin
+      if (pending && pending_buffer == BufferW'(b)) begin
         data_next[b]  = kept[b] | placed;
         bytes_next[b] = kept_bytes[b] + LookaheadCountW'(LineBytes - 32'(drop[b]));
         drop_next[b]  = '0;
@@ -197,7 +224,9 @@ module sch_dec_parse_buffer
     end
   end
 
-  // a release never meets a load, because both wait on the running segment
+  // A release never meets a load, because both wait on the running segment.
+  // The front never reads in the clock of a release, so each line in flight
+  // follows its buffer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy           <= '0;
@@ -207,23 +236,35 @@ module sch_dec_parse_buffer
       col            <= '0;
       data           <= '0;
       pending        <= 1'b0;
-      pending_buffer <= 1'b0;
+      pending_buffer <= '0;
     end else begin
       pending        <= read_grant;
-      pending_buffer <= release_valid ? !read_buffer : read_buffer;
+      pending_buffer <= read_buffer;
       if (release_valid) begin
+        pending_buffer   <= read_buffer == BufferW'(Third) ? BufferW'(Back) : BufferW'(Front);
         busy[Front]      <= busy_next[Back];
         data[Front]      <= data_next[Back];
         bytes[Front]     <= bytes_next[Back];
         next_line[Front] <= next_line_next[Back];
         drop[Front]      <= drop_next[Back];
         col[Front]       <= col_next[Back];
-        busy[Back]       <= release_keep && busy_next[Front];
-        data[Back]       <= data_next[Front];
-        bytes[Back]      <= bytes_next[Front];
-        next_line[Back]  <= next_line_next[Front];
-        drop[Back]       <= drop_next[Front];
-        col[Back]        <= col_next[Front];
+        busy[Third]      <= 1'b0;
+        bytes[Third]     <= '0;
+        if (release_keep) begin
+          busy[Back]      <= busy_next[Front];
+          data[Back]      <= data_next[Front];
+          bytes[Back]     <= bytes_next[Front];
+          next_line[Back] <= next_line_next[Front];
+          drop[Back]      <= drop_next[Front];
+          col[Back]       <= col_next[Front];
+        end else begin
+          busy[Back]      <= busy_next[Third];
+          data[Back]      <= data_next[Third];
+          bytes[Back]     <= bytes_next[Third];
+          next_line[Back] <= next_line_next[Third];
+          drop[Back]      <= drop_next[Third];
+          col[Back]       <= col_next[Third];
+        end
       end else begin
         busy      <= busy_next;
         data      <= data_next;

@@ -28,9 +28,13 @@ module sch_dec_parse_demux
     input  logic        [      SliceColW-1:0] next_col,
     input  logic                              next_fresh,
     input  logic        [      SliceRowW-1:0] next_slice_row,
+    input  logic                              later_exists,
+    input  logic        [      SliceColW-1:0] later_col,
+    input  logic                              later_fresh,
+    input  logic        [      SliceRowW-1:0] later_slice_row,
     // lookahead
     output logic                              load_valid,
-    output logic                              load_back,
+    output logic        [                1:0] load_buffer,
     output logic        [      SliceColW-1:0] load_col,
     output logic        [       LinePtrW-1:0] load_line,
     output logic        [      LineByteW-1:0] load_drop,
@@ -70,11 +74,14 @@ module sch_dec_parse_demux
   ctx_t                 step_next;
   ctx_t                 source;
   logic [ LinePtrW-1:0] upcoming_base;
+  logic [ LinePtrW-1:0] later_base;
 
   logic                 current_loaded;
   logic                 upcoming_loaded;
+  logic                 later_loaded;
   logic                 running;
 
+  logic                 source_is_later;
   logic                 source_is_next;
   logic [SliceColW-1:0] source_col;
   logic                 source_fresh;
@@ -82,17 +89,35 @@ module sch_dec_parse_demux
   logic                 source_found;
   logic                 load_current;
   logic                 load_upcoming;
+  logic                 load_later;
   logic                 take_upcoming;
   logic                 fire;
   logic                 switching;
   logic                 back_kept;
 
-  assign source_is_next = current_loaded;
-  assign source_col     = source_is_next ? next_col : col;
-  assign source_fresh   = source_is_next ? next_fresh : seg_row == '0;
-  assign base_col       = source_col;
-  assign base_row       = source_is_next ? next_slice_row : slice_row;
-  assign source_valid   = source_found && (!source_fresh || base_valid);
+  // Once the next segment is found, the lookup turns to the segment after
+  // it, except in the last step of a segment, when the switch needs the next
+  // context from its bank.
+  assign source_is_later = current_loaded && upcoming_loaded && !segment_end;
+  assign source_is_next  = current_loaded && !source_is_later;
+
+  always_comb begin
+    source_col   = col;
+    source_fresh = seg_row == '0;
+    base_row     = slice_row;
+    if (source_is_later) begin
+      source_col   = later_col;
+      source_fresh = later_fresh;
+      base_row     = later_slice_row;
+    end else if (source_is_next) begin
+      source_col   = next_col;
+      source_fresh = next_fresh;
+      base_row     = next_slice_row;
+    end
+  end
+
+  assign base_col     = source_col;
+  assign source_valid = source_found && (!source_fresh || base_valid);
 
   // The next segment's context stays in its bank until the switch, and only
   // the base of a fresh slice is kept, because the window may move it on.
@@ -101,7 +126,7 @@ module sch_dec_parse_demux
       source           = '0;
       source.bits_left = frame.budget;
       source.grant     = frame.fresh_grant;
-      source.base      = upcoming_loaded ? upcoming_base : base_line;
+      source.base      = (source_is_next && upcoming_loaded) ? upcoming_base : base_line;
     end else begin
       source = stored;
     end
@@ -111,14 +136,15 @@ module sch_dec_parse_demux
   assign load_current = running && !current_loaded && source_valid;
   assign load_upcoming = running && current_loaded && !upcoming_loaded && next_exists
                       && next_switch && source_valid && !(fire && segment_end);
+  assign load_later = source_is_later && !later_loaded && later_exists && source_valid;
   assign take_upcoming = switching && upcoming_loaded;
 
   // With two slices per row the segment after next continues the one that
   // ends, so its lookahead is kept and the load of its context skips the buffer.
   assign release_keep = frame.spr == SliceColW'(2) && seg_row != frame.segments - 1'b1;
 
-  assign load_valid = load_current || (load_upcoming && !back_kept);
-  assign load_back = !load_current;
+  assign load_valid = load_current || (load_upcoming && !back_kept) || load_later;
+  assign load_buffer = load_current ? 2'd0 : (load_later ? 2'd2 : 2'd1);
   assign load_col = source_col;
   assign load_line = source.base + LinePtrW'(source.byte_off >> $clog2(LineBytes));
   assign load_drop = source.byte_off[LineByteW-1:0];
@@ -362,6 +388,11 @@ module sch_dec_parse_demux
     end
     if (load_upcoming) begin
       upcoming_base <= base_line;
+    end else if (switching) begin
+      upcoming_base <= later_base;
+    end
+    if (load_later) begin
+      later_base <= base_line;
     end
   end
 
@@ -369,6 +400,7 @@ module sch_dec_parse_demux
     if (!rst_n) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
+      later_loaded    <= 1'b0;
       back_kept       <= 1'b0;
       running         <= 1'b0;
       parse_done      <= 1'b0;
@@ -376,6 +408,7 @@ module sch_dec_parse_demux
     end else if (frame_init) begin
       current_loaded  <= 1'b0;
       upcoming_loaded <= 1'b0;
+      later_loaded    <= 1'b0;
       back_kept       <= 1'b0;
       running         <= 1'b1;
       parse_done      <= 1'b0;
@@ -394,9 +427,13 @@ module sch_dec_parse_demux
       if (load_upcoming) begin
         upcoming_loaded <= 1'b1;
       end
+      if (load_later) begin
+        later_loaded <= 1'b1;
+      end
       if (switching) begin
         current_loaded  <= upcoming_loaded;
-        upcoming_loaded <= 1'b0;
+        upcoming_loaded <= later_loaded;
+        later_loaded    <= 1'b0;
         if (!next_exists) begin
           running    <= 1'b0;
           parse_done <= 1'b1;

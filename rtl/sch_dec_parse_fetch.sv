@@ -17,13 +17,12 @@ module sch_dec_parse_fetch
     input  logic                                          frame_run,
     output logic                                          idle,
     output logic                                          write_valid,
-    output logic                                          write_force,
     input  logic                                          write_take,
     output logic         [  SliceColW-1:0]                write_col,
     output logic         [BufferAddrW-1:0]                write_line,
     output logic         [      LineW-1:0]                write_data,
-    input  logic         [            1:0][SliceColW-1:0] query_col,
-    output logic         [            1:0][ LinePtrW-1:0] query_landed,
+    input  logic         [            2:0][SliceColW-1:0] query_col,
+    output logic         [            2:0][ LinePtrW-1:0] query_landed,
     input  logic         [  SliceColW-1:0]                base_col,
     input  logic         [  SliceRowW-1:0]                base_row,
     output logic                                          base_valid,
@@ -80,7 +79,7 @@ module sch_dec_parse_fetch
                      ? window_lines >> 2 : LinePtrW'(BurstBeatsMax / 2);
   assign rows_ended = low_row == frame.slice_rows;
 
-  for (genvar q = 0; q < 2; q++) begin : g_query
+  for (genvar q = 0; q < 3; q++) begin : g_query
     assign query_landed[q] = landed[query_col[q]];
   end
 
@@ -226,14 +225,26 @@ module sch_dec_parse_fetch
   // Read data into lines
   // ===========================================================================
 
+  // Hold up to two lines so that lookahead reads can go first. A landing
+  // line is written only in a clock without a read, so the beats stop while
+  // the held lines and the lines in flight could fill the hold. The write of
+  // this clock is left out of the count, because its grant depends on the
+  // step, and this costs a clock of beats after a full hold.
+  localparam int HoldLines = 2;
+
   logic                    second_half;
   logic                    line_done;
   logic [       LineW-1:0] line_data;
   logic [   SliceColW-1:0] line_col;
   logic                    beat_take;
+  logic                    line_end;
+  logic [             1:0] held_count;
+  logic [             2:0] lines_due;
   logic [OutstandingW-1:0] outstanding;
 
   assign beat_take = rd.r_valid && rd.r_ready;
+  assign line_end  = beat_take && (second_half || rd.r_last);
+  assign lines_due = 3'(held_count) + 3'(line_done) + 3'(line_end);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -241,8 +252,8 @@ module sch_dec_parse_fetch
       second_half <= 1'b0;
       line_done   <= 1'b0;
     end else begin
-      rd.r_ready <= 1'b1;
-      line_done  <= beat_take && (second_half || rd.r_last);
+      rd.r_ready <= lines_due < 3'(HoldLines);
+      line_done  <= line_end;
       if (beat_take) begin
         second_half <= !second_half && !rd.r_last;
       end
@@ -260,11 +271,6 @@ module sch_dec_parse_fetch
     end
   end
 
-  // Hold up to two lines so that lookahead reads can go first. The older held
-  // line must be written once a third one lands, so the hold never overflows.
-  localparam int HoldLines = 2;
-
-  logic [         1:0]                held_count;
   logic [HoldLines-1:0][    LineW-1:0] held_data;
   logic [HoldLines-1:0][SliceColW-1:0] held_col;
   logic                                held_push;
@@ -295,7 +301,6 @@ module sch_dec_parse_fetch
   end
 
   assign write_valid = held_count != '0 || line_done;
-  assign write_force = held_count == 2'(HoldLines) && line_done;
   assign write_col   = held_count != '0 ? held_col[0] : line_col;
   assign write_line  = landed[write_col][BufferAddrW-1:0];
   assign write_data  = held_count != '0 ? held_data[0] : line_data;

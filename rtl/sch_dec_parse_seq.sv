@@ -24,7 +24,11 @@ module sch_dec_parse_seq
     output logic                     next_switch,
     output logic     [SliceColW-1:0] next_col,
     output logic                     next_fresh,
-    output logic     [SliceRowW-1:0] next_slice_row
+    output logic     [SliceRowW-1:0] next_slice_row,
+    output logic                     later_exists,
+    output logic     [SliceColW-1:0] later_col,
+    output logic                     later_fresh,
+    output logic     [SliceRowW-1:0] later_slice_row
 );
 
   logic [BlockColW-1:0] block_col;
@@ -60,6 +64,27 @@ module sch_dec_parse_seq
       next_exists    = !last_slice_row;
     end
     next_switch = next_col != col || next_fresh;
+  end
+
+  // ===========================================================================
+  // Segment after next
+  // ===========================================================================
+
+  // It is not given with one slice per row, where the slice after next lies
+  // beyond the read window, nor with two where it continues the running
+  // segment, because the lookahead of that one is kept.
+  logic [SliceColW:0] col_after;
+  logic               wrap;
+
+  assign col_after = {1'b0, col} + (SliceColW + 1)'(2);
+  assign wrap      = col_after >= {1'b0, frame.spr};
+
+  always_comb begin
+    later_col = wrap ? SliceColW'(col_after - {1'b0, frame.spr}) : SliceColW'(col_after);
+    later_fresh = wrap ? last_seg_row : seg_row == '0;
+    later_slice_row = (wrap && last_seg_row) ? slice_row + 1'b1 : slice_row;
+    later_exists    = frame.spr > SliceColW'(1) && !(wrap && last_seg_row && last_slice_row)
+                    && !(frame.spr == SliceColW'(2) && !last_seg_row);
   end
 
   // ===========================================================================

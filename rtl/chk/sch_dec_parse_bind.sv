@@ -41,21 +41,23 @@ bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
     .beat_take      (u_fetch.beat_take),
     .outstanding    (u_fetch.outstanding),
     .lookahead_bytes(u_buffer.bytes),
+    .lookahead_busy (u_buffer.busy),
     .consume        (consume),
     .load_valid     (load_valid),
     .release_valid  (release_valid),
+    .release_keep   (release_keep),
+    .take_upcoming  (u_demux.take_upcoming),
     .load_skipped   (u_demux.load_upcoming && u_demux.back_kept),
     .load_col       (load_col),
     .load_line      (load_line),
     .load_drop      (load_drop),
-    .back_busy      (u_buffer.busy[1]),
     .back_col       (u_buffer.col[1]),
     .back_next_line (u_buffer.next_line[1]),
     .back_drop      (u_buffer.drop[1]),
-    .back_pending   (u_buffer.pending && u_buffer.pending_buffer),
+    .back_pending   (u_buffer.pending && u_buffer.pending_buffer == 2'd1),
     .held_count     (u_fetch.held_count),
-    .write_force    (u_fetch.write_force),
-    .write_take     (u_fetch.write_take)
+    .line_done      (u_fetch.line_done),
+    .r_ready        (rd.r_ready)
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (
@@ -94,7 +96,7 @@ bind sch_dec_parse_demux sch_dec_parse_ctx_chk u_sch_dec_parse_ctx_chk (
     .slice_end   (slice_end),
     .col         (col),
     .step_next   (step_next),
-    .load        (load_current || load_upcoming || take_upcoming),
+    .load        (load_current || load_upcoming || load_later || take_upcoming),
     .take        (take_upcoming),
     .source_fresh(source_fresh),
     .source_col  (source_col),

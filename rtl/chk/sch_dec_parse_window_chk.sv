@@ -16,26 +16,30 @@ module sch_dec_parse_window_chk
     input logic [        COLS-1:0][       LinePtrW-1:0] freed,
     input logic                                         beat_take,
     input logic [            11:0]                      outstanding,
-    input logic [             1:0][LookaheadCountW-1:0] lookahead_bytes,
+    input logic [             2:0][LookaheadCountW-1:0] lookahead_bytes,
+    input logic [             2:0]                      lookahead_busy,
     input logic [  SlotCountW-1:0]                      consume,
     input logic                                         load_valid,
     input logic                                         release_valid,
+    input logic                                         release_keep,
+    input logic                                         take_upcoming,
     input logic                                         load_skipped,
     input logic [   SliceColW-1:0]                      load_col,
     input logic [    LinePtrW-1:0]                      load_line,
     input logic [   LineByteW-1:0]                      load_drop,
-    input logic                                         back_busy,
     input logic [   SliceColW-1:0]                      back_col,
     input logic [    LinePtrW-1:0]                      back_next_line,
     input logic [   LineByteW-1:0]                      back_drop,
     input logic                                         back_pending,
     input logic [             1:0]                      held_count,
-    input logic                                         write_force,
-    input logic                                         write_take
+    input logic                                         line_done,
+    input logic                                         r_ready
 );
 
-  // the buffer consumed by the running segment
+  // lookahead buffers of the running segment, the next and the one after
   localparam int Front = 0;
+  localparam int Back = 1;
+  localparam int Third = 2;
 
   logic [LinePtrW-1:0] window_lines;
 
@@ -63,19 +67,50 @@ module sch_dec_parse_window_chk
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) held_count <= 2'd2)
   else $error("%m: %0d landing lines held in a hold of two", held_count);
 
-  a_forced_write :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) write_force |-> write_take)
-  else $error("%m: a forced write of a held line was not taken");
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(held_count) + 32'(line_done) <= 2)
+  else $error("%m: a line landed on a full hold");
+
+  a_hold_stops_beats :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) 32'(held_count) + 32'(line_done) == 2 |-> !r_ready)
+  else $error("%m: beats taken while the landing-line hold is full");
 
   a_no_stray_beat :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat_take |-> outstanding != '0)
   else $error("%m: read data beyond the requested beats");
 
-  a_lookahead_capacity :
+  for (genvar b = 0; b < 3; b++) begin : g_buffer
+    a_lookahead_capacity :
+    assert property (@(posedge clk) disable iff (!$sampled(
+        rst_n
+    )) 32'(lookahead_bytes[b]) <= LookaheadBytes)
+    else $error("%m: lookahead buffer %0d holds %0d bytes", b, lookahead_bytes[b]);
+  end
+
+  // A switch to a found segment finds its lookahead in the back buffer and
+  // leaves the third buffer empty. The old front is kept only while the third
+  // buffer is empty.
+  a_switch_back_loaded :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) 32'(lookahead_bytes[0]) <= LookaheadBytes && 32'(lookahead_bytes[1]) <= LookaheadBytes)
-  else $error("%m: lookahead over capacity");
+  )) take_upcoming |-> lookahead_busy[Back])
+  else $error("%m: switch to a back buffer that was never loaded");
+
+  a_switch_third_moves :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) release_valid |=> !lookahead_busy[Third])
+  else $error("%m: third lookahead buffer still busy after a switch");
+
+  a_keep_without_third :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) release_valid && release_keep |-> !lookahead_busy[Third])
+  else $error("%m: old front kept while the third buffer was loaded");
 
   a_consume_present :
   assert property (@(posedge clk) disable iff (!$sampled(
@@ -100,7 +135,7 @@ module sch_dec_parse_window_chk
   a_kept_back_matches :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) load_skipped |-> back_busy && back_col == load_col && back_start == load_start)
+  )) load_skipped |-> lookahead_busy[Back] && back_col == load_col && back_start == load_start)
   else
     $error(
         "%m: kept lookahead of column %0d starts at byte %0d, the context at byte %0d",
