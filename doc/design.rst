@@ -727,44 +727,84 @@ a column twice in a row. A burst waits for a quarter window of room, at most
 8 lines, and then takes what fits up to 16 beats and the end of the slice. A
 column reads at most one slice ahead of its consumer. Once every column of
 the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
-that row. Read beats are joined in pairs into lines. Up to two landing
-lines wait in registers while the lookahead reads, and the older takes the
-RAM port once a third line lands, so no more than two lines are ever held.
+that row.
+
+Read beats are joined in pairs into lines. Up to two landing lines wait in
+registers, and a landing line is written to the RAM only in a clock in which
+no lookahead buffer reads. The fetch lowers ``r_ready`` while the held lines,
+the line completed in the last clock and a line completed by the present
+beat add up to two or more. The ready is a register, so the count is taken a
+clock early and ignores the write of that clock, which costs at most a clock
+of beats per write. No more than two lines are ever held, and a read is never
+displaced by a landing line.
 
 The fetch keeps the state of every column in flops (102 bits a column). In
 one clock it reads the visited column, the column of the next context's
-base, the column of the landing line and the two columns of the lookahead,
-and updates the picked, consumed and ended columns. A single-port RAM cannot
-serve this, and the 3,264 bits of all 32 columns stay under the 4,096 bits
-at which the RAM wrapper turns to macros.
+base, the column of the landing line and the three columns of the
+lookahead, and updates the picked, consumed and ended columns. A
+single-port RAM cannot serve this, and the 3,264 bits of all 32 columns stay
+under the 4,096 bits at which the RAM wrapper turns to macros.
 
 8.2 Decoder model and lookahead
 -------------------------------
 
 The parser runs the decoder model of the slice format specification, section
 5.1, per slice column. The slots of the next step are worked out when the
-step before consumes and kept in the context, so a step starts from a
-ready grant. Two lookahead buffers of three lines (96 bytes) each sit in
-front of the read buffer. The front buffer feeds the running segment and the back buffer is
-filled for the next one. A segment switch moves the back buffer to the front,
-so the step always reads its head of seven slots from a register.
+step before consumes and kept in the context, so a step starts from a ready
+grant. Three lookahead buffers of three lines (96 bytes) each sit in front of
+the read buffer. The front buffer feeds the running segment, the back buffer
+the next segment and the third buffer the one after it. A segment switch
+moves the back buffer to the front and the third to the back, so the step
+always reads its head of seven slots from a register.
+
+A buffer is loaded once the start of its segment is known. For a fresh slice
+this is the base that the fetch gives, and for a continuing segment it is the
+byte offset in the context that the bank of its column holds (section 8.3).
+Once the next segment is found, the lookup turns to the segment after it,
+except in the last step of a segment, when the switch takes the next context
+from its bank. The roles of the buffers depend on the slices per row as given
+in the following table.
+
+=========  ==================================================================
+SPR        Use of the buffers
+=========  ==================================================================
+1          A segment end is a switch only where the slice ends. The slice
+           after next lies beyond the read window, so the third buffer is not
+           used.
+2          The segment after next continues the running one, unless the slice
+           ends. At the switch the old front then moves to the back with its
+           lines, the third buffer stays empty, and the load of the next
+           context leaves the back buffer as it is. Where the slice ends, the
+           third buffer takes the fresh slice of the same column.
+3 to 30    The third buffer takes the segment two columns on.
+=========  ==================================================================
 
 A buffer reads a line once the line fits beside the bytes it keeps after the
 step of the same clock, a landing line included, and the step two clocks
-later uses the line. Steps 0 to 2 of a fresh segment of one block can take
-7 + 6 + 6 slots (114 bytes), more than three lines, and a line read in the
-clock of its step 0 can serve its step 2. The back buffer reads first while it
-holds less than a full head (42 bytes), because a segment of one block
-switches to it four clocks after its load, and only two of its reads land in
-time. The front buffer reads first otherwise. The two held landing lines let
-these reads go first while a burst lands at one line every two clocks.
-With two slices per row the segment after next continues the one that ends,
-unless it starts a new slice. The old front buffer then moves to the back
-with its lines, and the load of the next context leaves the buffer as it is.
-Together these let a row of a 64-pixel and an 8-pixel slice, or of a
-1912-pixel and an 8-pixel slice, leave the decoder at four pixels per clock
-(``make run-tb_throughput_72``, ``make run-tb_throughput_1912`` and
-``make run-dec_parse_wave_rate``).
+later uses the line. The RAM port goes to the front buffer first, then to the
+back buffer and then to the third, in the order in which their segments run.
+
+The running segment does not wait for the lookahead in steady state, for the
+following reasons. Only the last slice of a row can be narrower than 64
+pixels, so a segment of 4 to 28 clocks always follows one of at least 32
+clocks. A buffer is loaded as the third buffer while the segment two before
+its own runs, so it has the clocks of at least one full segment to read its
+three lines (96 bytes, less the offset of its first byte in the line). The
+context of the segment after next can come late when the context store uses
+its SRAM (section 8.3). The SRAM jobs fall behind only after a short segment,
+and the buffer is then loaded as the back buffer during a full segment. The
+front takes the port in every clock in which a line fits, and a landing line
+never takes the port from a read, so within a segment the front fills as in a
+frame of one slice column. Steps 0 to 2 of a fresh segment take 7 + 6 + 6
+slots (114 bytes), which the 96 bytes at the switch and the line read in the
+clock of step 0 cover.
+
+A row of a 64-pixel and an 8-pixel slice, of a 1912-pixel and an 8-pixel
+slice, of two 120-pixel slices and an 8-pixel slice, or of three 64-pixel
+slices and an 8-pixel slice leaves the decoder at four pixels per clock
+(``make run-tb_throughput_72``, ``make run-tb_throughput_1912``,
+``make run-dec_parse_wave_rate``, ``make run-dec_parse_triple_rate`` and
+``make run-dec_parse_quad_rate``).
 
 8.3 Four parsers
 ----------------
@@ -823,12 +863,13 @@ With four or more slices per row a slice switch runs as follows at full
 rate. The last step of column ``c`` fires in clock ``T``, and the bank of
 ``c`` takes the updated context at the end of ``T``. In ``T + 1`` the
 running column is ``c + 1``, and column ``c + 2`` already sits in a bank, so
-the lookahead of the next segment loads in ``T + 1``, as with contexts in
-flops. Column ``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank
-of ``c``, which is the only bank that is not held, and the bank answers from
-``T + 23``. A full slice is at least 64 pixels wide, so its segment takes
-at least 32 clocks, the next switch comes no earlier than ``T + 32``, and
-column ``c + 3`` is needed from ``T + 33`` on.
+the lookahead of the next segment is loaded, as with contexts in flops.
+Column ``c + 3`` has no bank, so a job starts in ``T + 1`` on the bank of
+``c``, which is the only bank that is not held, and the bank answers from
+``T + 23``, when the lookahead of the segment after next loads. A full slice
+is at least 64 pixels wide, so its segment takes at least 32 clocks, the next
+switch comes no earlier than ``T + 32``, and column ``c + 3`` is needed from
+``T + 33`` on as the next segment.
 
 The last slice of a row can be one block wide, and its segment then takes
 four clocks. The job that starts in it runs on into the segment of column 0,
