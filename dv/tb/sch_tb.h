@@ -119,8 +119,8 @@ SchConfig& working_config();  // as the test last programmed the registers
 unsigned& mode_mask();         // encoder candidates of the design under test
 
 // Codes an image with the model into frame memory at the format's base and
-// returns the mask of the modes its blocks use.
-int load_coded(const SchConfig& cfg, const Image& image, size_t* block_count = nullptr);
+// returns the mask of the modes its blocks use, and the blocks if asked.
+int load_coded(const SchConfig& cfg, const Image& image, std::vector<BlockInfo>* blocks = nullptr);
 
 int window_width(const SchConfig& cfg);
 int window_height(const SchConfig& cfg);

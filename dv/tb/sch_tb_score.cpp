@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <utility>
 
 #include "sch_tb.h"
 #include "svdpi.h"
@@ -792,14 +793,14 @@ extern "C" int tb_enc_last_headroom(int id) {
 
 // Loads the model's encoding of an image straight into frame memory, as
 // memory filled by other means. Returns the set of modes used.
-int tb::load_coded(const SchConfig& cfg, const Image& image, size_t* block_count) {
+int tb::load_coded(const SchConfig& cfg, const Image& image, std::vector<BlockInfo>* blocks) {
   std::vector<uint8_t> mem;
-  std::vector<BlockInfo> blocks;
-  sch_encode(cfg, image.pixels, mem, &blocks);
+  std::vector<BlockInfo> coded;
+  sch_encode(cfg, image.pixels, mem, &coded);
   memory().load(cfg.fm_base, mem);
   int modes = 0;
-  for (const BlockInfo& info : blocks) modes |= 1 << info.mode;
-  if (block_count) *block_count = blocks.size();
+  for (const BlockInfo& info : coded) modes |= 1 << info.mode;
+  if (blocks) *blocks = std::move(coded);
   return modes;
 }
 

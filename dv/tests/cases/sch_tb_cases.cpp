@@ -369,21 +369,68 @@ extern "C" int tb_slot_end_count(const char* spec, int seed, int least) {
 namespace tb {
 namespace {
 
-// R = (sin(fx (x + offset)) cos(fy (y + offset)) + 1) * 1023 / 2, G = R / 2
-// and B = 1023 - R, each truncated to an integer and clamped to 10 bits
-Image wave_image(int width, int height, double fx, double fy, int offset) {
+// R = (sin(fx (x + offset)) cos(fy (y + offset)) + 1) * top / 2, G = R / 2
+// and B = top - R, each truncated to an integer and clamped to the depth,
+// whose top is 1023 at 10 bits and 255 at 8
+Image wave_image(int width, int height, int depth, double fx, double fy, int offset) {
   Image image;
   image.width = width;
   image.height = height;
-  image.depth = 10;
+  image.depth = depth;
   image.pixels.assign(size_t(width) * height, 0);
+  const int top = (1 << depth) - 1;
   for (int y = 0; y < height; ++y)
     for (int x = 0; x < width; ++x) {
       const double wave = std::sin(fx * (x + offset)) * std::cos(fy * (y + offset));
-      const int red = std::min(std::max(int((wave + 1.0) * 1023.0 / 2.0), 0), 1023);
-      image.at(x, y) = pack_rgb(red, red / 2, 1023 - red);
+      const int red = std::min(std::max(int((wave + 1.0) * top / 2.0), 0), top);
+      image.at(x, y) = pack_rgb(red, red / 2, top - red);
     }
   return image;
+}
+
+// Every sample drawn evenly from mid-grey plus or minus swing thousandths of
+// full scale, so 1000 gives noise over the whole range
+Image noise_image(int width, int height, int depth, int swing_milli, uint64_t seed) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.depth = depth;
+  image.pixels.assign(size_t(width) * height, 0);
+  Random random(seed);
+  const int top = (1 << depth) - 1;
+  const int middle = (top + 1) / 2;
+  const int swing = std::max(1, top * std::min(swing_milli, 1000) / 1000);
+  auto sample = [&]() {
+    return std::min(std::max(middle - swing + random.below(2 * swing + 1), 0), top);
+  };
+  for (uint32_t& pixel : image.pixels) pixel = pack_rgb(sample(), sample(), sample());
+  return image;
+}
+
+// Codes the image into frame memory for the working configuration with the
+// modes of mask and notes what the blocks cost against the rate's share of
+// a block (16 bpp bits). Returns the set of modes used.
+int load_rate_image(const SchConfig& working, const Image& image, int mask,
+                    const std::string& what) {
+  SchConfig cfg = working;
+  cfg.partial = false;
+  cfg.mode_mask = unsigned(mask);
+  std::vector<BlockInfo> blocks;
+  const int modes = load_coded(cfg, image, &blocks);
+  const int share = 16 * cfg.bpp;
+  int64_t bits = 0;
+  int largest = 0;
+  size_t over = 0;
+  for (const BlockInfo& info : blocks) {
+    bits += info.bits;
+    largest = std::max(largest, info.bits);
+    if (info.bits > share) ++over;
+  }
+  note("%s of %dx%d, QP_INIT %d: %zu blocks coded, modes 0x%02x, %.1f bits a block on average, "
+       "the largest %d, %zu above %d",
+       what.c_str(), cfg.frame_w, cfg.frame_h, cfg.qp_init, blocks.size(), modes,
+       blocks.empty() ? 0.0 : double(bits) / double(blocks.size()), largest, over, share);
+  return modes;
 }
 
 }  // namespace
@@ -394,19 +441,20 @@ Image wave_image(int width, int height, double fx, double fy, int offset) {
 // working configuration, as memory filled by other means. Returns the set of
 // modes used.
 extern "C" int tb_mem_load_wave(int mask, int fx_milli, int fy_milli, int offset) {
-  SchConfig cfg = working_config();
-  cfg.partial = false;
-  cfg.mode_mask = unsigned(mask);
-  if (cfg.depth != 10) {
-    fail("the wave image needs 10-bit samples, the working format has %d", cfg.depth);
-    return 0;
-  }
-  const Image image =
-      wave_image(cfg.frame_w, cfg.frame_h, fx_milli / 1000.0, fy_milli / 1000.0, offset);
-  size_t blocks = 0;
-  const int modes = load_coded(cfg, image, &blocks);
-  note("wave image of %dx%d (%d/1000, %d/1000, offset %d), QP_INIT %d: %zu blocks coded, "
-       "modes 0x%02x",
-       cfg.frame_w, cfg.frame_h, fx_milli, fy_milli, offset, cfg.qp_init, blocks, modes);
-  return modes;
+  const SchConfig& cfg = working_config();
+  const Image image = wave_image(cfg.frame_w, cfg.frame_h, cfg.depth, fx_milli / 1000.0,
+                                 fy_milli / 1000.0, offset);
+  return load_rate_image(cfg, image, mask,
+                         "wave image (" + std::to_string(fx_milli) + "/1000, " +
+                             std::to_string(fy_milli) + "/1000, offset " +
+                             std::to_string(offset) + ")");
+}
+
+// The same with noise of swing thousandths of full scale around mid-grey
+extern "C" int tb_mem_load_noise(int mask, int swing_milli, int seed) {
+  const SchConfig& cfg = working_config();
+  const Image image = noise_image(cfg.frame_w, cfg.frame_h, cfg.depth, swing_milli, uint64_t(seed));
+  return load_rate_image(cfg, image, mask,
+                         "noise image (swing " + std::to_string(swing_milli) + "/1000, seed " +
+                             std::to_string(seed) + ")");
 }
