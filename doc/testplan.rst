@@ -79,11 +79,14 @@ is rewritten with four codes of quotient 2 to 7 at the k it now reads, so
 every value is ``2^14`` or more. The model's parse of the final memory
 counts the blocks that read a level wider than 14 bits with k of 12 or 13.
 
-The decoder rate tests load the model's coding of a 10-bit wave image, built
-in the C++ harness at the frame size. Its red sample at pixel x of line y is
-``(sin(0.2 (x + 84)) cos(0.28 (y + 84)) + 1) * 1023 / 2``, truncated to an
-integer and clamped to 0 to 1,023, with green at half of red (rounded down)
-and blue at 1,023 minus red.
+The decoder rate tests load the model's coding of a wave image, built in the
+C++ harness at the frame size and depth. Its red sample at pixel x of line y
+is ``(sin(fx (x + d)) cos(fy (y + d)) + 1) * M / 2``, truncated to an integer
+and clamped to 0 to M, with green at half of red (rounded down) and blue at M
+minus red. M is 1,023 at 10 bits and 255 at 8 bits. Unless a test gives its
+own, fx is 0.2, fy 0.28 and d 84. The noise image of the same tests draws
+every sample evenly from mid-grey plus or minus a swing, given in thousandths
+of full scale, from a seed of its own.
 
 The slave checks the rules of the interface datasheet, section 2, which are
 listed in the following table. A violation fails the test.
@@ -515,6 +518,22 @@ dec_rate_72              72x240, 64x4 slices at 10 bpp, memory loaded with    I 
 dec_rate_72_1080         the same on a 72x1080 frame                          I 3.3
 dec_rate_1912            the same on 1920x240 with 1912x2 slices beside an    I 3.3
                          8-pixel slice
+dec_rate_sweep_1 to      random legal frames decoded as in dec_rate, each     I 3.3
+dec_rate_sweep_3         until 400,000 beats have run. Half lie near the
+                         frames with a one-block last slice (10 bpp, 3 to 5
+                         slices of 64 to 200 pixels and a last slice of 1 to
+                         7 blocks, the smallest slice heights, low waves,
+                         QP_INIT 4 to 8, 24 slice rows or more). The rest
+                         take 2 to 30 slices per row, mostly with a last
+                         slice of 1 to 7 blocks, every rate, QP_INIT over
+                         its range, low and high-frequency waves and noise.
+                         Each frame's configuration and rate are printed
+dec_rate_spr30           the same on 1864-pixel frames of 30 slices per row,  I 3.3
+                         the last 8 pixels wide, at every rate
+dec_rate_spr2            the same on a wide slice beside an 8-pixel slice     I 3.3
+                         with 2-line slices (1912, 992 and 168 pixels)
+dec_rate_spr45           the same on 4 and 5 slices per row with a last       I 3.3
+                         slice of 2 or 7 blocks
 odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
                          in a read line of one beat, in rows of two and
                          three slices and beside an 8-pixel slice,

@@ -2008,6 +2008,215 @@ task automatic decode_rate(input tb_cfg_t cfg, input int qp = 4, input int fx_mi
 endtask
 
 // =============================================================================
+// Decoder rate over many geometries
+// =============================================================================
+
+import "DPI-C" function int tb_mem_load_noise(
+  input int mask,
+  input int swing_milli,
+  input int seed
+);
+
+localparam int RateWave = 0;
+localparam int RateNoise = 1;
+
+// One frame of a wave (p0, p1 and p2 are fx, fy and offset) or noise (p0 is
+// the swing and p1 the seed) image, coded by the model into memory and
+// decoded alone as in decode_rate. The frame passes only when every clock
+// from the first beat to the last carries a beat.
+task automatic rate_frame(input string label, input tb_cfg_t cfg, input int kind, input int p0,
+                          input int p1, input int p2);
+  string image;
+  string geometry;
+  string format;
+  string measured;
+  int    beats;
+  int    modes;
+  int    gaps;
+  int    clocks;
+  int    spr;
+  int    last_w;
+  real   rate;
+  tb_src_gaps(0);
+  tb_panel_timing(0, 0, 0);
+  tb_axi_timing(40, 0, 0, 0, 0);
+  beats = cfg.frame_w * cfg.frame_h / 4;
+  cycle_limit = cycle + 20 * beats + 200_000;
+  spr = (cfg.frame_w + cfg.slice_w - 1) / cfg.slice_w;
+  last_w = cfg.frame_w - (spr - 1) * cfg.slice_w;
+  image = kind == RateWave ? $sformatf("wave %0d/1000 %0d/1000 offset %0d", p0, p1, p2) :
+      $sformatf("noise swing %0d/1000 seed %0d", p0, p1);
+  geometry =
+      $sformatf("%0dx%0d, slices %0dx%0d", cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h);
+  geometry = $sformatf("%s, %0d per row, last %0d wide", geometry, spr, last_w);
+  format = $sformatf("%0d bpp, QP_INIT %0d, base 0x%08h", cfg.bpp, cfg.qp_init, cfg.fm_base);
+  tb_note($sformatf("%s: %s, %s, %s", label, geometry, format, image));
+
+  configure(cfg);
+  commit();
+  expect_true($sformatf("%s: the model takes the configuration as legal", label),
+              tb_cfg_legal() != 0);
+  expect_register(RegStatus, 32'h1 << StatusCfgOk, 32'h1 << StatusCfgOk);
+  if (kind == RateWave) modes = tb_mem_load_wave(MaskAll, p0, p1, p2);
+  else modes = tb_mem_load_noise(MaskAll, p0, p1);
+  expect_true($sformatf("%s: the image codes modes 0x%02h", label, modes), modes != 0);
+
+  decode(1);
+  clocks = tb_dec_frame_cycle(1) - tb_dec_frame_cycle(0) + 1;
+  rate   = 4.0 * real'(beats) / real'(clocks);
+  $display("decoder rate: %s: %0.5f pixels per clock, %0d beats in %0d clocks, %s, %s, %s", label,
+           rate, beats, clocks, geometry, format, image);
+  gaps = tb_panel_gaps();
+  measured = $sformatf("%s: %0d gaps, %0d beats in %0d clocks", label, gaps, beats, clocks);
+  expect_true($sformatf(
+              "decoder output runs at one beat per clock from the first beat (%s)", measured),
+              gaps == 0 && clocks == beats);
+endtask
+
+// Random frames until budget beats have been decoded. Half of them lie near
+// the reported frames (10 bpp, 3 to 5 slices of 64 to 200 pixels and a last
+// slice of 1 to 7 blocks, the smallest slice heights, low waves, QP_INIT 4
+// to 8, 24 slice rows or more). The others take 2 to 30 slices per row,
+// mostly with a short last slice, every rate, QP_INIT over its range, and
+// low waves beside images that make blocks expensive (noise, high-frequency
+// waves, QP_INIT 0).
+task automatic test_dec_rate_sweep(input int budget);
+  tb_cfg_t cfg;
+  int      bpp;
+  int      spr;
+  int      last_w;
+  int      widest;
+  int      pick;
+  bit      near;
+  bit      short_last;
+  int      fewest_rows;
+  int      most_rows;
+  int      kind;
+  int      p0;
+  int      p1;
+  int      p2;
+  int      frame;
+  int      beats;
+  frame = 0;
+  beats = 0;
+  while (beats < budget) begin
+    // Half the frames near the reported ones, the rest anywhere
+    near = $urandom_range(1) != 0;
+
+    // Rate
+    pick = $urandom_range(SCH_HAS_10BIT != 0 ? 2 : 1);
+    case (pick)
+      0: bpp = 6;
+      1: bpp = 8;
+      default: bpp = 10;
+    endcase
+    if (near && SCH_HAS_10BIT != 0) bpp = 10;
+    cfg = cfg_reset();
+    cfg.depth10 = bpp == 10;
+    cfg.bpp = bpp;
+
+    // Slices per row and widths
+    pick = $urandom_range(3);
+    case (pick)
+      0, 1: spr = $urandom_range(2, 5);
+      2: spr = $urandom_range(6, 12);
+      default: spr = $urandom_range(13, 30);
+    endcase
+    if (near) spr = $urandom_range(3, 5);
+    short_last = near || $urandom_range(4) != 0;
+    last_w = short_last ? 8 * int'($urandom_range(1, 7)) : 8;
+    widest = (1920 - last_w) / (spr - 1) / 8;
+    if (widest > 25 && (near || $urandom_range(1) != 0)) widest = 25;
+    cfg.slice_w = 8 * int'($urandom_range(8, widest));
+    if (!short_last) begin
+      widest = 1920 - (spr - 1) * cfg.slice_w;
+      last_w = 8 * int'($urandom_range(1, (widest < cfg.slice_w ? widest : cfg.slice_w) / 8));
+    end
+    cfg.frame_w = (spr - 1) * cfg.slice_w + last_w;
+
+    // Heights in slice rows, up to about 50,000 beats a frame
+    cfg.slice_h = min_slice_h(cfg.slice_w, bpp);
+    if ($urandom_range(1) != 0) cfg.slice_h += 2 * int'($urandom_range(1, near ? 1 : 15));
+    fewest_rows = (128 + cfg.slice_h - 1) / cfg.slice_h;
+    if (fewest_rows < (near ? 24 : 8)) fewest_rows = near ? 24 : 8;
+    most_rows = 200_000 / (cfg.frame_w * cfg.slice_h);
+    if (most_rows > 2160 / cfg.slice_h) most_rows = 2160 / cfg.slice_h;
+    if (most_rows > 250) most_rows = 250;
+    if (most_rows < fewest_rows) most_rows = fewest_rows;
+    cfg.frame_h = cfg.slice_h * int'($urandom_range(fewest_rows, most_rows));
+
+    cfg.qp_init = $urandom_range(2) == 0 ? 0 : int'($urandom_range(qp_max(cfg)));
+    if (near) cfg.qp_init = $urandom_range(4, 8);
+    cfg.fm_base = $urandom() & 32'h7FFF_FFF0;
+
+    // Image
+    kind = RateWave;
+    p2 = 0;
+    pick = near ? 0 : $urandom_range(3);
+    case (pick)
+      0: begin
+        p0 = $urandom_range(150, 400);
+        p1 = $urandom_range(50, 300);
+        p2 = $urandom_range(127);
+      end
+      1: begin
+        p0 = $urandom_range(800, 3000);
+        p1 = $urandom_range(300, 3000);
+        p2 = $urandom_range(127);
+      end
+      2: begin
+        kind = RateNoise;
+        p0   = $urandom_range(20, 300);
+        p1   = $urandom_range(1000);
+      end
+      default: begin
+        kind = RateNoise;
+        p0   = 1000;
+        p1   = $urandom_range(1000);
+      end
+    endcase
+    frame++;
+    beats += cfg.frame_w * cfg.frame_h / 4;
+    rate_frame($sformatf("frame %0d", frame), cfg, kind, p0, p1, p2);
+  end
+endtask
+
+// One directed frame at base 0x1000_0000
+task automatic rate_edge(input string label, input int frame_w, input int frame_h,
+                         input int slice_w, input int slice_h, input int bpp, input int qp,
+                         input int kind, input int p0, input int p1, input int p2);
+  tb_cfg_t cfg;
+  cfg = cfg_make(frame_w, frame_h, slice_w, slice_h, bpp == 10, bpp, 32'h1000_0000);
+  cfg.qp_init = qp;
+  rate_frame(label, cfg, kind, p0, p1, p2);
+endtask
+
+// Thirty slices per row, the limit, with an 8-pixel last slice
+task automatic test_dec_rate_spr30();
+  rate_edge("30 slices, 10 bpp", 1864, 160, 64, 4, 10, 6, RateWave, 250, 280, 110);
+  rate_edge("30 slices, 6 bpp", 1864, 156, 64, 6, 6, 0, RateWave, 1700, 900, 5);
+  rate_edge("30 slices, 8 bpp", 1864, 156, 64, 6, 8, 0, RateNoise, 120, 31, 0);
+endtask
+
+// A wide slice beside an 8-pixel slice, and a new slice row every block row
+task automatic test_dec_rate_spr2();
+  rate_edge("1912 and 8, 8 bpp", 1920, 128, 1912, 2, 8, 0, RateNoise, 120, 32, 0);
+  rate_edge("1912 and 8, 6 bpp", 1920, 128, 1912, 2, 6, 3, RateWave, 2300, 1100, 40);
+  rate_edge("992 and 8, 10 bpp", 1000, 160, 992, 2, 10, 0, RateNoise, 1000, 33, 0);
+  rate_edge("168 and 8, 6 bpp", 176, 600, 168, 2, 6, 6, RateWave, 350, 70, 14);
+endtask
+
+// Four and five slices per row with a last slice of 2 or 7 blocks
+task automatic test_dec_rate_spr45();
+  rate_edge("3x64 and 16, 10 bpp", 208, 600, 64, 4, 10, 6, RateWave, 250, 280, 110);
+  rate_edge("3x120 and 56, 10 bpp", 416, 480, 120, 4, 10, 6, RateWave, 350, 70, 14);
+  rate_edge("3x200 and 16, 8 bpp", 616, 240, 200, 2, 8, 0, RateNoise, 1000, 34, 0);
+  rate_edge("4x64 and 56, 6 bpp", 312, 312, 64, 6, 6, 0, RateWave, 1300, 2100, 60);
+  rate_edge("4x96 and 16, 8 bpp", 400, 320, 96, 4, 8, 0, RateNoise, 150, 35, 0);
+  rate_edge("4x360 and 56, 10 bpp", 1496, 160, 360, 2, 10, 6, RateWave, 250, 280, 110);
+endtask
+
+// =============================================================================
 // Builds without 10-bit samples
 // =============================================================================
 
@@ -2263,6 +2472,10 @@ task automatic run_test();
     "dec_rate_1912": decode_rate(cfg_make(1920, 240, 1912, 2, 1, 10, 32'h1000_0000));
     "dec_rate_200": decode_rate(cfg_make(200, 600, 64, 6, 1, 10, 32'h1000_0000), 6, 250, 280, 110);
     "dec_rate_248": decode_rate(cfg_make(248, 480, 120, 4, 1, 10, 32'h1000_0000), 6, 350, 70, 14);
+    "dec_rate_sweep": test_dec_rate_sweep(400_000);
+    "dec_rate_spr30": test_dec_rate_spr30();
+    "dec_rate_spr2": test_dec_rate_spr2();
+    "dec_rate_spr45": test_dec_rate_spr45();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

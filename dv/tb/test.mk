@@ -113,6 +113,12 @@ $(eval $(call tb_test,dec_rate_72_1080,dec_rate_72_1080,default,149))
 $(eval $(call tb_test,dec_rate_1912,dec_rate_1912,default,150))
 $(eval $(call tb_test,dec_rate_200,dec_rate_200,default,168))
 $(eval $(call tb_test,dec_rate_248,dec_rate_248,default,169))
+$(eval $(call tb_test,dec_rate_sweep_1,dec_rate_sweep,default,172))
+$(eval $(call tb_test,dec_rate_sweep_2,dec_rate_sweep,default,173))
+$(eval $(call tb_test,dec_rate_sweep_3,dec_rate_sweep,default,174))
+$(eval $(call tb_test,dec_rate_spr30,dec_rate_spr30,default,175))
+$(eval $(call tb_test,dec_rate_spr2,dec_rate_spr2,default,176))
+$(eval $(call tb_test,dec_rate_spr45,dec_rate_spr45,default,177))
 
 # Corner cases of the storage cuts
 $(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))
