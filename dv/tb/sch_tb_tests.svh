@@ -2067,10 +2067,11 @@ task automatic rate_frame(input string label, input tb_cfg_t cfg, input int kind
   $display("decoder rate: %s: %0.5f pixels per clock, %0d beats in %0d clocks, %s, %s, %s", label,
            rate, beats, clocks, geometry, format, image);
   gaps = tb_panel_gaps();
-  measured = $sformatf("%s: %0d gaps, %0d beats in %0d clocks", label, gaps, beats, clocks);
-  expect_true($sformatf(
-              "decoder output runs at one beat per clock from the first beat (%s)", measured),
-              gaps == 0 && clocks == beats);
+  measured = $sformatf("%0d gaps, %0d beats in %0d clocks", gaps, beats, clocks);
+  expect_true(
+      $sformatf(
+      "%s: decoder output runs at one beat per clock from the first beat (%s)", label, measured),
+      gaps == 0 && clocks == beats);
 endtask
 
 // Random frames until budget beats have been decoded. Half of them lie near

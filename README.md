@@ -137,11 +137,10 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-Two tests fail as known issues, listed in `dv/known_issues.txt` with the one
-expectation that each excuses (`encoder sustains four pixels per clock`). Any
-other failure of a listed test, such as a slice or pixel that differs from
-the model, a failed assertion or a watchdog stop, fails `make test` (test
-plan, section 2).
+Three tests fail as known issues, listed in `dv/known_issues.txt` with the
+one expectation that each excuses. Any other failure of a listed test, such
+as a slice or pixel that differs from the model, a failed assertion or a
+watchdog stop, fails `make test` (test plan, section 2).
 
 * The encoder misses four pixels per clock on a frame of 1912-pixel slices
   beside an 8-pixel slice at 10 bpp when Co is full-range noise in two runs
@@ -154,6 +153,12 @@ plan, section 2).
   frame. A third window bank reached 4.000 in a trial but costs about 4,100
   flops and was not taken into this release (Design Review Record, section
   6, finding W1).
+* The decoder output misses one beat per clock on one frame of the decoder
+  rate sweeps (`tb_dec_rate_sweep_2`, frame 10): 1864x192 with 80x24 slices
+  beside a 24-pixel slice, 8 bpp, QP_INIT 0, noise of swing 73/1000. It
+  shows 23 gaps of 2 clocks on line 168, the first line of the last slice
+  row, from beat 420 to 464 (3.99794 pixels per clock), and every pixel
+  matches the model.
 * M051 (the mux context bank choice) and M060 (the agent's frame end) are
   killed only by unit tests whose stimulus the parent unit never sends
   (segments shorter than a block, a frame mark right after a burst), so they
