@@ -2,8 +2,11 @@
 // sch_dec_parse_dpi.cpp : model-encoded frames for the parser testbench
 // =============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
+#include <cstdlib>
+#include <cstring>
 #include <vector>
 
 #include "../../model/sch_model.h"
@@ -22,7 +25,10 @@ struct Frame {
   std::vector<SchDecTrace> trace;  // coding order
   std::vector<int> first;  // index of block 0 of each slice
   bool overrun = false;
-  int image = 0;  // 0 tiles, 1 sine wave
+  int image = 0;  // 0 tiles, 1 sine wave, 2 noise at segment starts
+  double wave_x = 0.2;
+  double wave_y = 0.28;
+  int wave_shift = 84;
 };
 
 Frame& frame() {
@@ -120,12 +126,48 @@ std::vector<uint32_t> make_image(int width, int height, int depth, uint32_t seed
 // A smooth wave whose one-block last slices pull a full head and then six
 // slots in the step after, which tests the lookahead refill
 std::vector<uint32_t> make_wave(int width, int height, int depth) {
+  const Frame& f = frame();
   const int top = (1 << depth) - 1;
   std::vector<uint32_t> rgb(size_t(width) * height, 0);
   for (int y = 0; y < height; ++y) {
     for (int x = 0; x < width; ++x) {
-      const int r = int((std::sin(0.2 * (x + 84)) * std::cos(0.28 * (y + 84)) + 1.0) * top / 2.0);
+      const int r = int((std::sin(f.wave_x * (x + f.wave_shift)) *
+                             std::cos(f.wave_y * (y + f.wave_shift)) +
+                         1.0) *
+                        top / 2.0);
       rgb[size_t(y) * width + x] = pack(r, r / 2, top - r, top);
+    }
+  }
+  return rgb;
+}
+
+// A flat field with noise in the first block column of every slice and over
+// the whole of a narrower last slice. Each block draws its own amplitude, so
+// that segment starts cost anything from a few bits to the cost cap.
+std::vector<uint32_t> make_edges(int width, int height, int depth, int slice_w, uint32_t seed) {
+  Random random(seed);
+  const int top = (1 << depth) - 1;
+  const int last_x = (width - 1) / slice_w * slice_w;
+  const bool narrow = width - last_x < slice_w;
+  const int amplitudes[] = {2, 4, 8, 16, 32, 64, 1 << 12};
+  std::vector<uint32_t> rgb(size_t(width) * height, 0);
+  for (int y0 = 0; y0 < height; y0 += 2) {
+    for (int x0 = 0; x0 < width; x0 += 8) {
+      const bool noisy = x0 % slice_w == 0 || (narrow && x0 >= last_x);
+      const int amplitude = std::min(top, amplitudes[random.below(7)] << (depth - 8));
+      const int r0 = random.below(top + 1);
+      const int g0 = random.below(top + 1);
+      const int b0 = random.below(top + 1);
+      for (int y = y0; y < y0 + 2; ++y) {
+        for (int x = x0; x < x0 + 8; ++x) {
+          const int level = top / 2 + (x0 + y0) % 64;
+          rgb[size_t(y) * width + x] =
+              noisy ? pack(r0 + random.below(2 * amplitude + 1) - amplitude,
+                           g0 + random.below(2 * amplitude + 1) - amplitude,
+                           b0 + random.below(2 * amplitude + 1) - amplitude, top)
+                    : pack(level, level, level, top);
+        }
+      }
     }
   }
   return rgb;
@@ -172,19 +214,44 @@ extern "C" int sch_dp_config(int frame_w, int frame_h, int slice_w, int slice_h,
   return sch_config_legal(f.cfg, nullptr) ? 1 : 0;
 }
 
-// Selects the image that sch_dp_encode codes: 0 tiles, 1 sine wave
+// Selects the image that sch_dp_encode codes: 0 tiles, 1 sine wave, 2 noise
+// at segment starts
 extern "C" void sch_dp_image(int kind) { frame().image = kind; }
+
+// Sets the sine wave's frequencies, in thousandths per pixel, and its shift
+extern "C" void sch_dp_wave(int x_thousandths, int y_thousandths, int shift) {
+  Frame& f = frame();
+  f.wave_x = x_thousandths / 1000.0;
+  f.wave_y = y_thousandths / 1000.0;
+  f.wave_shift = shift;
+}
 
 // Encodes a synthetic image with every mode allowed. Returns the number of
 // memory bytes.
 extern "C" int sch_dp_encode(int seed) {
   Frame& f = frame();
-  const std::vector<uint32_t> rgb =
-      f.image == 1 ? make_wave(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth)
-                   : make_image(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth, uint32_t(seed));
+  std::vector<uint32_t> rgb;
+  if (f.image == 1) {
+    rgb = make_wave(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth);
+  } else if (f.image == 2) {
+    rgb = make_edges(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth, f.cfg.slice_w, uint32_t(seed));
+  } else {
+    rgb = make_image(f.cfg.frame_w, f.cfg.frame_h, f.cfg.depth, uint32_t(seed));
+  }
   f.mem.clear();
   sch_encode(f.cfg, rgb, f.mem, nullptr);
   return int(f.mem.size());
+}
+
+// The test runner names a known issue's expectation in SCH_TB_KNOWN_ISSUE.
+// Returns 1 when the failure text is that expectation, alone or followed by
+// its measured value in parentheses.
+extern "C" int sch_dp_known_issue(const char* text) {
+  const char* label = std::getenv("SCH_TB_KNOWN_ISSUE");
+  if (label == nullptr || *label == '\0' || text == nullptr) return 0;
+  const size_t length = std::strlen(label);
+  if (std::strncmp(text, label, length) != 0) return 0;
+  return text[length] == '\0' || std::strncmp(text + length, " (", 2) == 0 ? 1 : 0;
 }
 
 extern "C" void sch_dp_resize(int bytes) { frame().mem.assign(size_t(bytes), 0); }

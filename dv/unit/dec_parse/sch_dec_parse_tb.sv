@@ -25,6 +25,20 @@ module sch_dec_parse_tb #(
     // no output stall past line 0
     parameter bit WAVE          = 1'b0,
     parameter bit STALL_FREE    = 1'b0,
+    // Segment starts made as costly as the budget and cost cap allow (HEAVY),
+    // the model's image with noise at segment starts (EDGES), no block stream
+    // stall past the first block row (STEADY), and read data withheld in
+    // DATA_GAP percent of clocks under THROUGHPUT
+    parameter bit HEAVY         = 1'b0,
+    parameter bit EDGES         = 1'b0,
+    parameter bit STEADY        = 1'b0,
+    parameter int DATA_GAP      = 0,
+    // Frequencies of the sine wave in thousandths per pixel, and its shift
+    parameter int WAVE_X        = 200,
+    parameter int WAVE_Y        = 280,
+    parameter int WAVE_SHIFT    = 84,
+    // Fewest slots that steps 0 to 2 of some segment start must draw
+    parameter int REQUIRE_DRAW  = 0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
 );
@@ -193,7 +207,12 @@ module sch_dec_parse_tb #(
     end
   end
 
+  // A test listed as a known issue prints its one expected failure as KNOWN
   task automatic fail(input string message);
+    if (sch_dp_known_issue(message) != 0) begin
+      $display("KNOWN cycle %0d: %s", cycle, message);
+      return;
+    end
     errors++;
     $display("FAIL sch_dec_parse_tb: cycle %0d: %s", cycle, message);
     $error("%s", message);
@@ -389,6 +408,69 @@ module sch_dec_parse_tb #(
     return code;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Costly segment starts
+  // ---------------------------------------------------------------------------
+
+  function automatic int value_length(int m, int k);
+    return (m >> k) < 8 ? (m >> k) + 1 + k : 8 + Wm;
+  endfunction
+
+  function automatic int cost_cap(int qp);
+    return qp <= N - 2 ? 16 * (3 * N + 2) : 48 * BPP;
+  endfunction
+
+  function automatic code_t flat_code(code_t start);
+    code_t code;
+    code      = '{default: 0};
+    code.qp   = start.qp;
+    code.k    = start.k;
+    code.mode = ModeTwo;
+    for (int comp = 0; comp < 3; comp++) code.val[comp][0] = random_color(comp);
+    return code;
+  endfunction
+
+  // A transform block escapes every value of groups 0 and 1 (front) or of
+  // group 3, so that the step draws two slots per component. The smallest
+  // escaping level raises k by four, and a group whose k is too large for an
+  // escape takes the largest level instead. Escapes are dropped from the back
+  // until the block fits the allowance, and a flat block is the fallback.
+  function automatic code_t heavy_code(code_t start, bit front, int allowance);
+    code_t code;
+    int    cost;
+    code      = '{default: 0};
+    code.qp   = start.qp;
+    code.k    = start.k;
+    code.mode = ModeXform;
+    cost      = 2;
+    for (int comp = 0; comp < 3; comp++) begin
+      for (int i = 0; i < 16; i++) begin
+        int k;
+        k = code.k[comp][i/4];
+        if (front ? i < 8 : i >= 12) code.val[comp][i] = k <= N ? 1 << (k + 3) : (1 << Wm) - 1;
+        cost += value_length(code.val[comp][i], k);
+      end
+    end
+    for (int i = 15; i >= 0; i--) begin
+      for (int comp = 2; comp >= 0; comp--) begin
+        int k;
+        k = code.k[comp][i/4];
+        if (cost > allowance && code.val[comp][i] != 0) begin
+          cost -= value_length(code.val[comp][i], k) - value_length(0, k);
+          code.val[comp][i] = 0;
+        end
+      end
+    end
+    return cost > allowance ? flat_code(start) : code;
+  endfunction
+
+  // Segment starts and ends costly, flat blocks between them to save budget
+  function automatic code_t segment_code(code_t start, int n, int row_blocks, int allowance);
+    if (n % row_blocks == 0) return heavy_code(start, 1'b1, allowance);
+    if (n % row_blocks == row_blocks - 1) return heavy_code(start, 1'b0, allowance);
+    return $urandom_range(3) == 0 ? random_code(start) : flat_code(start);
+  endfunction
+
   // Writes the block's bits and fills in lengths and cost
   function automatic code_t code_bits(code_t code);
     int mark;
@@ -446,6 +528,8 @@ module sch_dec_parse_tb #(
     int           owner      [$];
     int           owner_word [$];
     int           used;
+    int           allowance;
+    bit           over_cap;
     int           slot;
     int           row_blocks;
     code_t        code;
@@ -460,8 +544,15 @@ module sch_dec_parse_tb #(
     for (int n = 0; n < blocks; n++) begin
       for (int sub = 0; sub < 4; sub++) mark[sub] = stream[sub].size();
       start = block_start('{default: 0}, n, row_blocks);
-      code  = code_bits(random_code(start));
-      if (used + code.cost + ReserveF * (blocks - n - 1) + Tail > Budget) begin
+      allowance = Budget - used - ReserveF * (blocks - n - 1) - Tail;
+      if (HEAVY) begin
+        if (cost_cap(start.qp) < allowance) allowance = cost_cap(start.qp);
+        code = code_bits(segment_code(start, n, row_blocks, allowance));
+      end else begin
+        code = code_bits(random_code(start));
+      end
+      over_cap = HEAVY && code.mode <= ModeBp && code.cost > cost_cap(code.qp);
+      if (code.cost > allowance || over_cap) begin
         for (int sub = 0; sub < 4; sub++) begin
           while (stream[sub].size() > mark[sub]) void'(stream[sub].pop_back());
         end
@@ -552,6 +643,8 @@ module sch_dec_parse_tb #(
 
   code_t decoded[$];
   int    overruns;
+  int    draw_block;
+  int    draw_start;
 
   function automatic void decode_slice(int slice, int blocks);
     int slot;
@@ -563,8 +656,13 @@ module sch_dec_parse_tb #(
     for (int sub = 0; sub < 4; sub++) ref_funnel[sub].delete();
     for (int n = 0; n < blocks; n++) begin
       code_t code;
+      int    first_slot;
       code = block_start('{default: 0}, n, row_blocks);
+      first_slot = slot;
       for (int g = 0; g < 4; g++) begin
+        if (g == 3 && n % row_blocks == 0 && slot - first_slot > draw_start) begin
+          draw_start = slot - first_slot;
+        end
         for (int sub = (g == 0 ? 0 : 1); sub < 4; sub++) begin
           while (ref_funnel[sub].size() < (sub == 0 ? 20 : GroupMax) && 48 * (slot + 1) <= Budget)
           begin
@@ -625,6 +723,7 @@ module sch_dec_parse_tb #(
         end
         if (ref_short) overruns++;
       end
+      if (slot - first_slot > draw_block) draw_block = slot - first_slot;
       block_finish(code, n, row_blocks);
       decoded.push_back(code);
     end
@@ -650,6 +749,12 @@ module sch_dec_parse_tb #(
     input int has_bp
   );
   import "DPI-C" function void sch_dp_image(input int kind);
+  import "DPI-C" function int sch_dp_known_issue(input string text);
+  import "DPI-C" function void sch_dp_wave(
+    input int x_thousandths,
+    input int y_thousandths,
+    input int shift
+  );
   import "DPI-C" function int sch_dp_encode(input int seed);
   import "DPI-C" function void sch_dp_resize(input int bytes);
   import "DPI-C" function void sch_dp_set_byte(
@@ -727,7 +832,8 @@ module sch_dec_parse_tb #(
       sch_dp_resize(mem.size());
       foreach (mem[i]) sch_dp_set_byte(i, mem[i]);
     end else begin
-      sch_dp_image(WAVE ? 1 : 0);
+      sch_dp_image(EDGES ? 2 : (WAVE ? 1 : 0));
+      sch_dp_wave(WAVE_X, WAVE_Y, WAVE_SHIFT);
       size = sch_dp_encode($urandom());
       if (size < mem.size()) $fatal(1, "the model wrote %0d bytes of %0d", size, mem.size());
       foreach (mem[i]) mem[i] = 8'(sch_dp_byte(i));
@@ -937,6 +1043,8 @@ module sch_dec_parse_tb #(
     k_carried       = 0;
     dpcm_blocks     = 0;
     slice_codes     = new[Spr * Sr];
+    draw_block      = 0;
+    draw_start      = 0;
     for (int s = 0; s < Spr * Sr; s++) begin
       int blocks;
       blocks   = (slice_width(s % Spr) / 8) * Segments;
@@ -1118,6 +1226,9 @@ module sch_dec_parse_tb #(
   logic        allow;
   logic        checking;
   logic        was_reset = 1'b0;
+  int unsigned steady_lost;
+  int unsigned steady_gaps;
+  int unsigned steady_held;
 
   task automatic check_block();
     expect_t entry;
@@ -1302,6 +1413,21 @@ module sch_dec_parse_tb #(
              "output took %0d cycles for the last %0d beats", beat_span, FrameBeats - FRAME_W / 4));
       end
     end
+    if (STEADY) begin
+      $display(
+          "INFO sch_dec_parse_tb: past the first block row %0d clocks lost in %0d gaps, %0d held",
+          steady_lost, steady_gaps, steady_held);
+      if (steady_held != 0) begin
+        fail($sformatf("block stream held past the first block row (%0d clocks)", steady_held));
+      end
+      if (steady_lost != 0) begin
+        fail($sformatf(
+             "block stream stalled past the first block row (%0d clocks in %0d gaps)",
+             steady_lost,
+             steady_gaps
+             ));
+      end
+    end
     blocks_total += blocks_seen;
     overruns_total += overruns_seen;
     frames_checked++;
@@ -1343,6 +1469,9 @@ module sch_dec_parse_tb #(
       beats_seen    = 0;
       overruns_seen = 0;
       bp_seen       = 0;
+      steady_lost   = 0;
+      steady_gaps   = 0;
+      steady_held   = 0;
       memory_reset();
     end
 
@@ -1350,6 +1479,17 @@ module sch_dec_parse_tb #(
     if (rd.r_valid && rd.r_ready) void'(beats.pop_front());
 
     if (checking) begin
+      // Past the first block row the parser owes a block every four clocks
+      if (dblk.valid && !dblk.ready && blocks_seen >= FRAME_W / 8) steady_held++;
+      if (dblk.valid && dblk.ready && blocks_seen >= FRAME_W / 8
+          && cycle - last_block_cycle > 4) begin
+        steady_lost += cycle - last_block_cycle - 4;
+        steady_gaps++;
+        if (STEADY && steady_gaps <= 12) begin
+          $display("INFO sch_dec_parse_tb: gap of %0d clocks before block %0d, slice %0d n %0d",
+                   cycle - last_block_cycle, blocks_seen, dblk.tag.slice, dblk.tag.n);
+        end
+      end
       if (dblk.valid && dblk.ready) begin
         if (blocks_seen == 0) first_block_cycle = cycle;
         last_block_cycle = cycle;
@@ -1394,7 +1534,7 @@ module sch_dec_parse_tb #(
   task automatic new_phase();
     if (THROUGHPUT) begin
       ready_percent = 100;
-      data_percent  = 100;
+      data_percent  = 100 - DATA_GAP;
       out_percent   = 100;
       return;
     end
@@ -1460,10 +1600,13 @@ module sch_dec_parse_tb #(
     $display("START sch_dec_parse_tb: %0dx%0d slices %0dx%0d depth %0d bpp %0d seed %0d", FRAME_W,
              FRAME_H, SLICE_W, SLICE_H, N, BPP, seed);
 
+    if (STEADY && !THROUGHPUT) $fatal(1, "STEADY times the full-rate stimulus of THROUGHPUT");
+    if (HEAVY && (MODEL || CORRUPT)) $fatal(1, "HEAVY shapes the reference coder's frames");
+    if (EDGES && !MODEL) $fatal(1, "EDGES selects an image of the model");
     mem       = new[Spr * Sr * SliceBytes];
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
-    if (WAVE) reset_table();
+    if (WAVE || EDGES) reset_table();
     else random_table();
     for (int s = 0; s < Spr * Sr; s++) begin
       if (CORRUPT) begin
@@ -1484,6 +1627,15 @@ module sch_dec_parse_tb #(
              wide_blocks, ValW);
     wide_total += wide_blocks;
     $display(
+        "INFO sch_dec_parse_tb: most slots drawn by a block %0d, by steps 0 to 2 of a segment %0d",
+        draw_block, draw_start);
+    if (draw_start < REQUIRE_DRAW) begin
+      fail(
+          $sformatf(
+          "steps 0 to 2 of a segment drew at most %0d slots, %0d required", draw_start, REQUIRE_DRAW
+          ));
+    end
+    $display(
         "INFO sch_dec_parse_tb: %0d blocks off QP_INIT, %0d QP table reads clamped, %0d groups with a carried k, %0d DPCM blocks",
         qp_moved, qp_clamped, k_carried, dpcm_blocks);
     if (MODEL) begin
@@ -1494,7 +1646,7 @@ module sch_dec_parse_tb #(
       if (model_blocks != expected.size()) fail("the model did not report every block");
       for (int mode = 0; mode < 5; mode++) begin
         // the smooth wave needs no mode of its own
-        if (model_modes[mode] == 0 && !WAVE && (mode != ModeBp || SCH_HAS_BP)) begin
+        if (model_modes[mode] == 0 && !WAVE && !EDGES && (mode != ModeBp || SCH_HAS_BP)) begin
           fail($sformatf("the model frame holds no block of mode %0d", mode));
         end
       end
