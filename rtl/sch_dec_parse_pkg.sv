@@ -11,7 +11,7 @@ package sch_dec_parse_pkg;
   // ---------------------------------------------------------------------------
   localparam int LineW = 2 * MemDataW;
   localparam int LineBytes = LineW / 8;
-  localparam int BufferLines = 512;
+  localparam int BufferLines = 1024;
   localparam int BufferAddrW = $clog2(BufferLines);
   localparam int LinePtrW = BufferAddrW + 3;
   localparam int WindowShiftW = 3;
@@ -24,7 +24,7 @@ package sch_dec_parse_pkg;
   localparam int StepSlotsMax = 7;
   localparam int SlotCountW = 3;
   localparam int HeadW = StepSlotsMax * WordW;
-  localparam int LookaheadBytes = 3 * LineBytes;
+  localparam int LookaheadBytes = 4 * LineBytes;
   localparam int LookaheadW = 8 * LookaheadBytes;
   localparam int LookaheadCountW = $clog2(LookaheadBytes + 1);
 
