@@ -2217,6 +2217,21 @@ task automatic test_dec_rate_spr45();
   rate_edge("4x360 and 56, 10 bpp", 1496, 160, 360, 2, 10, 6, RateWave, 250, 280, 110);
 endtask
 
+// Seventeen slices of 112 pixels, whose segments at QP_INIT 0 on a fine wave
+// need more lines than a window of 16 lines holds
+task automatic test_dec_rate_spr17();
+  rate_edge("17 slices of 112, 10 bpp", 1904, 64, 112, 16, 10, 0, RateWave, 1300, 1100, 3);
+endtask
+
+// Seven slices of 104 pixels, whose first block rows at QP_INIT 1 on a fine
+// wave cost nearly the cost cap
+task automatic test_dec_rate_dense_start();
+  tb_cfg_t cfg;
+  cfg = cfg_make(632, 286, 104, 22, 0, 8, 32'h3fbb_2a30);
+  cfg.qp_init = 1;
+  rate_frame("dense start", cfg, RateWave, 1585, 2728, 66);
+endtask
+
 // =============================================================================
 // Builds without 10-bit samples
 // =============================================================================
@@ -2477,6 +2492,8 @@ task automatic run_test();
     "dec_rate_spr30": test_dec_rate_spr30();
     "dec_rate_spr2": test_dec_rate_spr2();
     "dec_rate_spr45": test_dec_rate_spr45();
+    "dec_rate_spr17": test_dec_rate_spr17();
+    "dec_rate_dense_start": test_dec_rate_dense_start();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

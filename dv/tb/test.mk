@@ -119,6 +119,8 @@ $(eval $(call tb_test,dec_rate_sweep_3,dec_rate_sweep,default,174))
 $(eval $(call tb_test,dec_rate_spr30,dec_rate_spr30,default,175))
 $(eval $(call tb_test,dec_rate_spr2,dec_rate_spr2,default,176))
 $(eval $(call tb_test,dec_rate_spr45,dec_rate_spr45,default,177))
+$(eval $(call tb_test,dec_rate_spr17,dec_rate_spr17,default,178))
+$(eval $(call tb_test,dec_rate_dense_start,dec_rate_dense_start,default,179))
 
 # Corner cases of the storage cuts
 $(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))
