@@ -195,8 +195,9 @@ and ``s_axis_tready`` falls.
 In the decoder, backpressure starts at ``m_axis_tready``. The output ring
 fills, reconstruction stops, and step 3 of the parser waits for room in its
 two-entry block queue. The lookahead then stops consuming, the read windows
-fill and the fetch stops issuing reads. Read data is never held by the
-parser, because a read is issued only into window lines already allocated.
+fill and the fetch stops issuing reads. A read is issued only into window
+lines already allocated, so read data waits only while the parser's
+landing-line hold is full, which lasts a few clocks (section 8.1).
 
 4 Per-Slice Contexts
 ====================
@@ -223,7 +224,7 @@ Parser fetch                 Read row, read beat, read done,           Flops, 32
 Parser demux                 Slot grant of the next step, header and   ``sch_ram_sp``, with
                              component funnels with their drop and     three banks in flops
                              fill counts, bits left, byte offset,
-                             window base (613 bits)
+                             window base (614 bits)
 Parser read buffer           Read window of the slice column           RAM (section 5)
 Parser rate control          Fullness (16 bits), QP of the last eight  Flops, 32 entries
                              blocks, block count modulo 8 and a flag
@@ -259,7 +260,7 @@ Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
-Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Read buffer        parser          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
@@ -719,9 +720,12 @@ clock.
 ----------------
 
 The read buffer is split into one window per slice column. A window holds
-``512 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
-SPR, so a frame of 17 to 30 slices per row has windows of 16 lines (512
-bytes). The fetch visits the columns in turn and takes the visited column's
+``1024 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
+SPR, so a frame of 17 to 30 slices per row has windows of 32 lines (1 KB).
+A segment at the cost cap takes at most 64 bytes a block, which is
+``SLICE_W / 4`` lines. A frame with more than ``2^(s-1)`` slices per row has
+slices narrower than ``1920 >> (s-1)`` pixels, so a window can hold such a
+segment whole. The fetch visits the columns in turn and takes the visited column's
 state into registers one clock before it decides the request. It never picks
 a column twice in a row. A burst waits for a quarter window of room, at most
 8 lines, and then takes what fits up to 16 beats and the end of the slice. A
@@ -738,11 +742,11 @@ clock early and ignores the write of that clock, which costs at most a clock
 of beats per write. No more than two lines are ever held, and a read is never
 displaced by a landing line.
 
-The fetch keeps the state of every column in flops (102 bits a column). In
+The fetch keeps the state of every column in flops (107 bits a column). In
 one clock it reads the visited column, the column of the next context's
 base, the column of the landing line and the three columns of the
 lookahead, and updates the picked, consumed and ended columns. A
-single-port RAM cannot serve this, and the 3,264 bits of all 32 columns stay
+single-port RAM cannot serve this, and the 3,424 bits of all 32 columns stay
 under the 4,096 bits at which the RAM wrapper turns to macros.
 
 8.2 Decoder model and lookahead
@@ -751,7 +755,7 @@ under the 4,096 bits at which the RAM wrapper turns to macros.
 The parser runs the decoder model of the slice format specification, section
 5.1, per slice column. The slots of the next step are worked out when the
 step before consumes and kept in the context, so a step starts from a ready
-grant. Three lookahead buffers of three lines (96 bytes) each sit in front of
+grant. Three lookahead buffers of four lines (128 bytes) each sit in front of
 the read buffer. The front buffer feeds the running segment, the back buffer
 the next segment and the third buffer the one after it. A segment switch
 moves the back buffer to the front and the third to the back, so the step
@@ -789,22 +793,38 @@ following reasons. Only the last slice of a row can be narrower than 64
 pixels, so a segment of 4 to 28 clocks always follows one of at least 32
 clocks. A buffer is loaded as the third buffer while the segment two before
 its own runs, so it has the clocks of at least one full segment to read its
-three lines (96 bytes, less the offset of its first byte in the line). The
+four lines, which hold at least 97 bytes from its first slot whatever the
+offset of that slot in its line. The
 context of the segment after next can come late when the context store uses
 its SRAM (section 8.3). The SRAM jobs fall behind only after a short segment,
 and the buffer is then loaded as the back buffer during a full segment. The
 front takes the port in every clock in which a line fits, and a landing line
 never takes the port from a read, so within a segment the front fills as in a
-frame of one slice column. Steps 0 to 2 of a fresh segment take 7 + 6 + 6
-slots (114 bytes), which the 96 bytes at the switch and the line read in the
-clock of step 0 cover.
+frame of one slice column. Steps 0 and 1 of any segment take at most
+7 + 6 slots (78 bytes) and steps 0 to 2 at most 19 slots (114 bytes), so the
+97 bytes at the switch and the line read in the clock of step 0 cover them.
+At frame start the windows are empty, and the fetch reads the first slice of
+every column in turn. A first slice row whose blocks cost nearly the cost cap
+can then leave the parser waiting for landed lines after the output has
+started (``make run-tb_dec_rate_dense_start``, a known issue).
 
-A row of a 64-pixel and an 8-pixel slice, of a 1912-pixel and an 8-pixel
-slice, of two 120-pixel slices and an 8-pixel slice, or of three 64-pixel
-slices and an 8-pixel slice leaves the decoder at four pixels per clock
-(``make run-tb_throughput_72``, ``make run-tb_throughput_1912``,
-``make run-dec_parse_wave_rate``, ``make run-dec_parse_triple_rate`` and
-``make run-dec_parse_quad_rate``).
+The decoder rate tests are listed in the following table. Each checks every
+clock from the first beat (or, in the parser unit tests, every block after
+the first block row) with read data 40 clocks after the address.
+
+==========================================  ====================================
+Frame                                       Test
+==========================================  ====================================
+64-pixel and 8-pixel slices                 ``tb_dec_rate_72``, ``dec_parse_wave_rate``
+1912-pixel and 8-pixel slices               ``tb_dec_rate_1912``
+Three 64-pixel and an 8-pixel slice         ``tb_dec_rate_200``, ``dec_parse_quad_rate``
+Two 120-pixel and an 8-pixel slice          ``tb_dec_rate_248``, ``dec_parse_triple_rate``
+17 slices of 112 pixels at QP_INIT 0        ``tb_dec_rate_spr17``
+30 slices per row, 2 per row, 4 and 5       ``tb_dec_rate_spr30``, ``tb_dec_rate_spr2``,
+per row with 2 and 7-block last slices      ``tb_dec_rate_spr45``
+Random frames of 2 to 30 slices per row     ``tb_dec_rate_sweep_1`` to ``_3``
+Costly segment starts, 2 to 30 per row      ``sweep_*`` (parser unit tests)
+==========================================  ====================================
 
 8.3 Four parsers
 ----------------
@@ -819,7 +839,7 @@ so the step still completes. Group values are decoded a clock after their
 step, off the step loop, and the block is pushed a clock after its step 3.
 
 The demux keeps the running context in a register. Between its segments a
-slice column's context (613 bits) is kept in the context store, which has
+slice column's context (614 bits) is kept in the context store, which has
 three banks of one context in flops and one 512x64 SRAM behind them, as the
 mux does (section 7.2). A bank holds a context, its slice column and ready
 and changed flags. The store keeps the running column, the next column and
@@ -1097,20 +1117,20 @@ following table.
 ========================  =========================  ============================  ==============================
 Store                     Bits                       Access per clock              Placed in
 ========================  =========================  ============================  ==============================
-Read buffer               131,072 (512 x 256)        One line written or read      Four 512x64 macros
+Read buffer               262,144 (1024 x 256)       One line written or read      Four 1024x64 macros
 Context store             32,768 (512 x 64)          One word written or read      One 512x64 macro
                                                      by the job
 k context                 12,288 (256 x 48)          One word written or read,     One 256x48 macro
                                                      never both
-Fetch column state        3,264 (32 x 102)           Five columns read, three      Flops, because of the ports
+Fetch column state        3,424 (32 x 107)           Six columns read, three       Flops, because of the ports
                                                      updated
-Context banks             1,839 (3 x 613)            A lookup reads any bank, a    Flops, because a whole context
+Context banks             1,842 (3 x 614)            A lookup reads any bank, a    Flops, because a whole context
                                                      segment end and the job       loads in one clock
                                                      write one each
-Running context           613                        Read and written whole        Flops
+Running context           614                        Read and written whole        Flops
                                                      every step
-Lookahead buffers         1,596 (2 x 798)            Front shifted, one line       Flops
-                                                     placed in either
+Lookahead buffers         3,168 (3 x 1,056)          Front shifted, one line       Flops
+                                                     placed in any
 Parsed step record        525                        Written whole every step      Flops
 Block assembly            944                        A quarter of the levels       Flops
                                                      written every step
@@ -1520,7 +1540,7 @@ retires them, and the decision lost its banks of every candidate's payload
 (section 11.5). The mux holds per-substream word queues of 24 and 8 words
 (section 7.3) and two banks of a ten-line window (section 7.4), and its
 stores are listed in section 7.9. The parser keeps its demux contexts in one
-512x64 SRAM (section 8.3) and its fetch context, which is read five columns
+512x64 SRAM (section 8.3) and its fetch context, which is read six columns
 a clock, in flops. The stores of the parser and reconstruction are listed in
 section 8.9.
 
