@@ -1620,32 +1620,40 @@ the whole design (section 12).
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for
-``sch_dec_out``, the functional model of its SRAM macro from the PDK. The
-simulation is functional with zero delay. No SDF is read, the specify blocks
-and timing checks of the models are off, and the registers start at x until
-the synchronous reset sets them. Only the default build was laid out, so only
-tests with its parameters run. Each testbench instantiates the unit as its
-unit test does, and a module of the same name in ``syn/pnr/gls/`` joins the
-interfaces to the flat ports of the netlist. The outputs of ``sch_dec_out``
-reach its testbench 1 ns after the clock edge, because the cells switch with
-zero delay and the testbench samples on the rising edge. The tests (``make
+``sch_dec_out`` and ``sch_dec_parse``, the functional models of the SRAM
+macros from the PDK. The simulation is functional with zero delay. No SDF is
+read, the specify blocks and timing checks of the models are off, and the
+registers start at x until the synchronous reset sets them. Only the default
+build was laid out, so only tests with its parameters run. Each testbench
+instantiates the unit as its unit test does, and a module of the same name in
+``syn/pnr/gls/`` joins the interfaces to the flat ports of the netlist. The
+parser's testbench also contains the reconstruction and the output stage,
+which stay RTL, so the parser is the only netlist in its tests and its blocks
+are checked both where they leave it and as pixels at the output. The outputs
+of ``sch_dec_out`` and ``sch_dec_parse`` reach the logic that samples them
+1 ns after the clock edge, because the cells switch with zero delay and the
+testbench and the RTL sample on the rising edge. The tests (``make
 pnr-gls-<test>``) repeat the parameters and seed of a unit test, and their
 results on the layouts of the table above are listed in the following
-table.
+table. The results of the parser's tests are pending.
 
-===================  ===========  =================================  ======
-Test                 Unit         Unit test repeated                 Result
-===================  ===========  =================================  ======
-regs_default         sch_regs     regs_default                       passed
-regs_long            sch_regs     regs_long (400,000 random clocks)  passed
-dec_out_small        sch_dec_out  dec_out_small                      passed
-dec_out_8bit         sch_dec_out  dec_out_8bit                       passed
-dec_out_reset        sch_dec_out  dec_out_reset                      passed
-dec_out_narrow_rate  sch_dec_out  dec_out_narrow_rate                passed
-===================  ===========  =================================  ======
+===================  =============  =================================  =======
+Test                 Unit           Unit test repeated                 Result
+===================  =============  =================================  =======
+regs_default         sch_regs       regs_default                       passed
+regs_long            sch_regs       regs_long (400,000 random clocks)  passed
+dec_out_small        sch_dec_out    dec_out_small                      passed
+dec_out_8bit         sch_dec_out    dec_out_8bit                       passed
+dec_out_reset        sch_dec_out    dec_out_reset                      passed
+dec_out_narrow_rate  sch_dec_out    dec_out_narrow_rate                passed
+dec_parse_small      sch_dec_parse  dec_parse_small                    pending
+dec_parse_wave_rate  sch_dec_parse  dec_parse_wave_rate                pending
+dec_parse_reset      sch_dec_parse  dec_parse_reset                    pending
+===================  =============  =================================  =======
 
 As a probe of these tests, one XOR cell was changed to an XNOR in a copy of
-each netlist, and ``regs_default`` and ``dec_out_small`` then failed.
+the netlists of ``sch_regs`` and ``sch_dec_out``, and ``regs_default`` and
+``dec_out_small`` then failed.
 
 12.2 Evaluator Paths
 --------------------

@@ -122,7 +122,7 @@ pnr-equiv-%:
 # make pnr-<unit> must have written. A test gives the unit, the testbench,
 # the seed and the parameters of the unit test that it repeats.
 PNR_GLS_TESTS ?= regs_default regs_long dec_out_small dec_out_8bit dec_out_reset \
-  dec_out_narrow_rate
+  dec_out_narrow_rate dec_parse_small dec_parse_wave_rate dec_parse_reset
 
 PNR_GLS_regs_default        := sch_regs sch_regs_tb 21 SCH_HAS_10BIT=1 SCH_HAS_BP=1
 PNR_GLS_regs_long           := sch_regs sch_regs_tb 24 RANDOM_CYCLES=400000
@@ -130,6 +130,10 @@ PNR_GLS_dec_out_small       := sch_dec_out sch_dec_out_tb 1 FRAME_W=64 FRAME_H=8
 PNR_GLS_dec_out_8bit        := sch_dec_out sch_dec_out_tb 2 FRAME_W=136 FRAME_H=10 DEPTH10=0
 PNR_GLS_dec_out_reset       := sch_dec_out sch_dec_out_tb 5 FRAME_W=72 FRAME_H=12 MID_RESET=1
 PNR_GLS_dec_out_narrow_rate := sch_dec_out sch_dec_out_tb 10 FRAME_W=64 FRAME_H=16 THROUGHPUT=1
+PNR_GLS_dec_parse_small     := sch_dec_parse sch_dec_parse_tb 1 $(DEC_PARSE_SMALL)
+PNR_GLS_dec_parse_wave_rate := sch_dec_parse sch_dec_parse_tb 34 $(DEC_PARSE_WAVE) THROUGHPUT=1 FRAMES=1 MODEL=1 \
+  WAVE=1 STALL_FREE=1
+PNR_GLS_dec_parse_reset     := sch_dec_parse sch_dec_parse_tb 11 $(DEC_PARSE_NARROW) MID_RESET=1
 
 PNR_CELL_MODELS := $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
   $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v
@@ -138,6 +142,12 @@ PNR_CELL_MODELS := $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
 PNR_GLS_MODELS_sch_dec_out  := $(PNR_SRAM)/verilog/RM_IHPSG13_1P_1024x64_c2_bm_bist.v \
   $(PNR_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
 PNR_GLS_DEFINES_sch_dec_out := FUNCTIONAL
+
+# The parser's testbench also runs the reconstruction and output RTL, whose
+# macros take the same models.
+PNR_GLS_MODELS_sch_dec_parse  := $(foreach macro,$(MACROS),$(PNR_SRAM)/verilog/$(macro).v) \
+  $(PNR_SRAM)/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+PNR_GLS_DEFINES_sch_dec_parse := FUNCTIONAL
 
 pnr_gls_unit       = $(word 1,$(PNR_GLS_$(1)))
 pnr_gls_tb         = $(word 2,$(PNR_GLS_$(1)))

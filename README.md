@@ -91,10 +91,10 @@ because it is far past 40,000 cells. It takes all fourteen units (design
 description, section 12.1), each through a top of its own in `syn/pnr/`
 that brings its interface ports out flat, and proves each routed netlist
 equal to its RTL in two steps, through the unit's synthesized netlist.
-`make pnr-gls` runs unit tests of `sch_regs` and `sch_dec_out` on their
-routed netlists, and one top-level scenario and a reset from unknown state
-on the netlist of `make synth` (section 12.3). The tools behind each step
-and their versions are listed in `tools/README.rst`.
+`make pnr-gls` runs unit tests of `sch_regs`, `sch_dec_parse` and
+`sch_dec_out` on their routed netlists, and one top-level scenario and a
+reset from unknown state on the netlist of `make synth` (section 12.3). The
+tools behind each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
