@@ -780,7 +780,9 @@ SPR        Use of the buffers
            lines, the third buffer stays empty, and the load of the next
            context leaves the back buffer as it is. Where the slice ends, the
            third buffer takes the fresh slice of the same column.
-3 to 30    The third buffer takes the segment two columns on.
+3 to 30    The third buffer takes the segment two columns on. At the switch it
+           moves to the back with its lines, and the next context is not
+           loaded into the buffer again.
 =========  ==================================================================
 
 A buffer reads a line once the line fits beside the bytes it keeps after the
@@ -1476,12 +1478,14 @@ its retire.
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 996,628 cells, of them 99,623 registers, and
-17.28 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.005 ns to spare by
-the layout estimate. The latest path runs inside the reconstruction, from its
-block input register ``in_blk`` to a register of its preparation stage
-``pre``. In the run before the repairs of the parser lookahead, the format
-hold and the reset outputs it met by 0.02 ns, with the latest path from the
+synth``. Built flat it has 1,003,469 cells, of them 101,386 registers, and
+17.84 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.08 ns to spare by
+the layout estimate. The latest path runs inside the parser's demux, from its
+running context ``current`` to a bank of the context store. Before the
+parser's third lookahead buffer, four-line buffers and larger read buffer it
+had 996,628 cells and 99,623 registers and met by 0.005 ns, with the latest
+path inside the reconstruction, and in the run before the repairs of the
+release 1.0 review it met by 0.02 ns, with the latest path from the
 decision's ``last_dpcm`` into a line 1 step register of the DPCM evaluator
 (section 11.4). Paths that
 missed the clock in earlier runs were rebuilt. The line 1 step of the
@@ -1502,7 +1506,8 @@ the parser's segment-end context and the reconstruction stages (section 8),
 the candidate hand-off (section 11.5), and the evaluators (section 12.2).
 Before these cuts the flat build had 1,058,752 cells, 126,566 registers and
 19.41 mm² with 28 SRAM macros, and met 12.5 ns by 0.20 ns. The aim was at
-most 100,000 registers, which the flat build now meets.
+most 100,000 registers, which the flat build met until the parser's lookahead
+repair added 1,763.
 
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
@@ -1638,7 +1643,7 @@ sch_decide     88,991   1.220  6.552  19.2   0.562  0.058  3.593  0.054  0.575  
 sch_ent_enc    15,192   0.210  0.506  46.3   3.152  0.289  4.274  0.176  0.222  0    proved       passed
 sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
 sch_fm_agent   11,793   0.172  0.428  45.2   2.217  0.322  4.497  0.167  0.225  0    proved       passed
-sch_dec_parse  164,677  2.859  7.022  41.9   0.820  0.172  3.913  0.110  0.637  0    proved       passed
+sch_dec_parse  181,460  3.512  8.629  41.7   0.464  0.229  3.773  0.132  0.562  0    proved       passed
 sch_dec_recon  175,288  2.626  6.443  42.0   0.654  0.065  4.110  0.102  0.437  0    proved       passed
 sch_dec_out    11,076   1.224  3.073  41.5   0.339  0.157  3.022  0.141  0.464  0    proved       passed
 =============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
@@ -1650,7 +1655,7 @@ than the minimum input delay, the shapes of each supply net are all joined,
 the grid reaches the supply pins of every macro by vias, and both steps of
 the proof close. ``sch_ingest`` and ``sch_dec_recon`` hold four 512x64
 macros each, ``sch_enc_nbr`` four 512x64 macros and one 256x48 macro,
-``sch_dec_parse`` five 512x64 macros and one 256x48 macro, ``sch_dec_out``
+``sch_dec_parse`` four 1024x64 macros, one 512x64 macro and one 256x48 macro, ``sch_dec_out``
 four 1024x64 macros and ``sch_mux`` one 512x64 macro and one 256x48 macro.
 
 The routed netlist of each unit is proved equal to its RTL in two steps. The
@@ -1666,11 +1671,12 @@ the RTL to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30
 minutes, while its two steps took 7 minutes and 24 s (``make
 pnr-sch_ev_dpcm``).
 
-Every row comes from the present RTL. The rows of ``sch_regs``,
-``sch_fm_agent``, ``sch_dec_parse`` and ``sch_dec_out`` were laid out after
-the repairs of the format hold, the reset outputs and the parser lookahead.
-The other units, which these repairs left alone, were laid out before them
-on the same RTL.
+Every row comes from the present RTL. The row of ``sch_dec_parse`` was laid
+out after its third lookahead buffer, its four-line buffers and its read
+buffer of 1024 lines. The rows of ``sch_regs``, ``sch_fm_agent`` and
+``sch_dec_out`` were laid out after the repairs of the format hold and the
+reset outputs. The other units, which these changes left alone, were laid
+out before them on the same RTL.
 
 Each layout times its own unit against the port delays of the constraints
 alone. A path between two units may therefore use 8.75 ns in each of the two
@@ -1696,25 +1702,34 @@ of ``sch_dec_out`` and ``sch_dec_parse`` reach the logic that samples them
 testbench and the RTL sample on the rising edge. The tests (``make
 pnr-gls-<test>``) repeat the parameters and seed of a unit test, and their
 results on the layouts of the table above are listed in the following
-table. The results of the parser's tests are pending.
+table. The parser's tests ran on its layout of the table above, the others on
+the layouts of their units before the parser's change, whose RTL it left
+alone.
 
-===================  =============  =================================  =======
-Test                 Unit           Unit test repeated                 Result
-===================  =============  =================================  =======
-regs_default         sch_regs       regs_default                       passed
-regs_long            sch_regs       regs_long (400,000 random clocks)  passed
-dec_out_small        sch_dec_out    dec_out_small                      passed
-dec_out_8bit         sch_dec_out    dec_out_8bit                       passed
-dec_out_reset        sch_dec_out    dec_out_reset                      passed
-dec_out_narrow_rate  sch_dec_out    dec_out_narrow_rate                passed
-dec_parse_small      sch_dec_parse  dec_parse_small                    pending
-dec_parse_wave_rate  sch_dec_parse  dec_parse_wave_rate                pending
-dec_parse_reset      sch_dec_parse  dec_parse_reset                    pending
-===================  =============  =================================  =======
+=====================  =============  =================================  =======
+Test                   Unit           Unit test repeated                 Result
+=====================  =============  =================================  =======
+regs_default           sch_regs       regs_default                       passed
+regs_long              sch_regs       regs_long (400,000 random clocks)  passed
+dec_out_small          sch_dec_out    dec_out_small                      passed
+dec_out_8bit           sch_dec_out    dec_out_8bit                       passed
+dec_out_reset          sch_dec_out    dec_out_reset                      passed
+dec_out_narrow_rate    sch_dec_out    dec_out_narrow_rate                passed
+dec_parse_small        sch_dec_parse  dec_parse_small                    passed
+dec_parse_wave_rate    sch_dec_parse  dec_parse_wave_rate                passed
+dec_parse_reset        sch_dec_parse  dec_parse_reset                    passed
+dec_parse_wide_random  sch_dec_parse  dec_parse_wide_random              passed
+dec_parse_triple_rate  sch_dec_parse  dec_parse_triple_rate              passed
+=====================  =============  =================================  =======
 
 As a probe of these tests, one XOR cell was changed to an XNOR in a copy of
 the netlists of ``sch_regs`` and ``sch_dec_out``, and ``regs_default`` and
-``dec_out_small`` then failed.
+``dec_out_small`` then failed. On the parser's layout before its change, an
+XOR changed to an XNOR in the demux's rate logic failed ``dec_parse_small``,
+``dec_parse_wave_rate`` and ``dec_parse_reset``. A changed cell on bit 1 of
+the fetch's count of outstanding reads passed those three and failed
+``dec_parse_wide_random`` by its cycle watchdog. No probe was run on the
+present parser layout.
 
 12.2 Evaluator Paths
 --------------------
@@ -1889,8 +1904,8 @@ check that the ten control outputs are known: ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
 A run with any of them unknown fails and ends there.
 
-The results on the flat netlist of the present RTL (``make synth``, 996,628
-cells, 99,623 registers and 25 SRAM macros) are listed in the following
+The results on the flat netlist of the present RTL (``make synth``, 1,003,469
+cells, 101,386 registers and 25 SRAM macros) are listed in the following
 table (``make pnr-gls-top-<test>``).
 
 ======  =====  ==============================  ======  ======

@@ -644,3 +644,98 @@ listed in the following table.
        sections 2.2, 3.1 to 3.6, 4.1, 4.3 and 4.5; slice format
        specification, section 3.5).
      - none, documents only
+
+9 Review of the Parser Lookahead
+================================
+
+The parser lookahead of release 1.0 let the decoder output stall on frames
+with a one-block last slice (a 200x600 frame of 64x6 slices and a 248x480
+frame of 120x4 slices at 10 bpp). It was changed to three lookahead buffers,
+reads ahead of landing writes and a port order by segment (design
+description, sections 8.1 and 8.2). A reviewer who had no part in the change
+read the requirements and the new text of sections 8.1 to 8.3, worked
+switches, slice row ends, context store jobs and the landing-line hold
+through them clock by clock, and recomputed the bytes at a switch and the
+lines of a window. Verifiers who read no RTL body swept frames at the top
+level and at the parser's ports. The findings are listed in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The buffer of the segment after a one-block segment was loaded only
+       when that segment started, four clocks before its switch. The next
+       segment then began with about one line, the back buffer took the
+       port first until it held a full head whenever its segment started,
+       and landing lines were forced into the RAM when a third one landed.
+       The fresh segment of column 0 after the 8-pixel slice waited two to
+       three clocks in every slice row, and the output showed gaps once the
+       slack of the first block row was spent.
+     - serious
+     - A third buffer is loaded while the segment two before its own runs.
+       The port goes to the buffers in the order of their segments, and a
+       landing line waits for a clock without a read while the fetch stops
+       the read beats.
+     - ``tb_dec_rate_200``, ``tb_dec_rate_248``, ``dec_parse_triple_rate``,
+       ``sweep_wave_248``
+   * - L2
+     - A buffer of three lines held 96 bytes less the offset of its first
+       slot at a switch. A continuing segment that starts at offset 30 and
+       whose steps draw 7 + 6 slots waits a clock at step 1, and 7 + 6 + 6
+       slots from offset 16 wait at step 2.
+     - serious
+     - Each buffer holds four lines, at least 97 bytes past its first slot.
+     - ``sweep_fresh_10``
+   * - L3
+     - With 17 to 30 slices per row a window held 16 lines, and a segment of
+       112-pixel slices near the cost cap needs 28. Its refill waits for a
+       quarter window of room and then the read latency. A 1904x64 frame at
+       QP_INIT 0 decoded at 3.82 pixels per clock, and a 1864x192 frame of
+       80x24 slices at 8 bpp showed 23 gaps.
+     - serious
+     - The read buffer holds 1024 lines, so every window can hold a segment
+       of its slice at the cost cap.
+     - ``tb_dec_rate_spr17``, ``tb_dec_rate_sweep_2``
+   * - L4
+     - The text did not say that the lookup after a switch leaves a back
+       buffer that already holds its segment, for three or more slices per
+       row as well as for two.
+     - minor
+     - Section 8.2 gives the use of the buffers for every count of slices
+       per row.
+     - none, document only
+   * - L5
+     - The storage table and section 12 still gave two lookahead buffers and
+       five column reads, and the rate claims named no test for each frame.
+     - minor
+     - Sections 8.2, 8.9 and 12 give the present stores and a table of the
+       rate tests.
+     - none, document only
+   * - L6
+     - At frame start the fetch reads the first slice of every column in
+       turn. A 632x286 frame of 104x22 slices at 8 bpp and QP_INIT 1 on a
+       fine wave costs nearly the cost cap in its first slice row, and the
+       data of block row 1 of column 5 lands about 220 clocks after the
+       parser asks for it, after the output has started (3.99443 pixels per
+       clock).
+     - serious
+     - None in this change. The lookahead holds every landed line, so the
+       fetch order and the memory bandwidth bound this frame. Listed as a
+       known issue.
+     - ``tb_dec_rate_dense_start`` (known issue)
+   * - L7
+     - The fetch reads one slice ahead of its consumer. In a 72x96 frame of
+       64x4 slices, whose slice rows parse in 72 clocks, read data 120
+       clocks late with random gaps leaves every second fresh slice of
+       column 0 waiting about 60 clocks. The throughput target assumes
+       memory answering in 40 cycles.
+     - minor
+     - None. Listed as a known issue.
+     - ``sweep_gap_spr2_w1_10`` (known issue)

@@ -518,6 +518,17 @@ dec_rate_72              72x240, 64x4 slices at 10 bpp, memory loaded with    I 
 dec_rate_72_1080         the same on a 72x1080 frame                          I 3.3
 dec_rate_1912            the same on 1920x240 with 1912x2 slices beside an    I 3.3
                          8-pixel slice
+dec_rate_200             the same on 200x600 with 64x6 slices (three and an   I 3.3, L1
+                         8-pixel slice), QP_INIT 6, wave of fx 0.25, fy 0.28
+                         and offset 110
+dec_rate_248             the same on 248x480 with 120x4 slices (two and an    I 3.3, L1
+                         8-pixel slice), QP_INIT 6, wave of fx 0.35, fy 0.07
+                         and offset 14
+dec_rate_spr17           the same on 1904x64 with 17 slices of 112x16 at      I 3.3, L3
+                         QP_INIT 0, wave of fx 1.3, fy 1.1 and offset 3
+dec_rate_dense_start     the same on 632x286 with 104x22 slices at 8 bpp,     I 3.3, L6
+                         QP_INIT 1, wave of fx 1.585, fy 2.728 and offset 66
+                         and base 0x3fbb2a30 (a known issue)
 dec_rate_sweep_1 to      random legal frames decoded as in dec_rate, each     I 3.3
 dec_rate_sweep_3         until 400,000 beats have run. Half lie near the
                          frames with a one-block last slice (10 bpp, 3 to 5

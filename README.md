@@ -118,9 +118,13 @@ frame.
 | Encoder and decoder, 64x1080, one slice column at 8 and 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_narrow`) |
 | Decoder from memory, 72x240 and 72x1080, 64x4 slices, 10 bpp, wave image | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_72`, `tb_dec_rate_72_1080`) |
 | Decoder from memory, 1920x240, 1912x2 slices beside an 8-pixel slice, 10 bpp, wave image | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_1912`) |
+| Decoder from memory, 200x600 with three 64x6 slices and 248x480 with two 120x4 slices, each beside an 8-pixel slice, 10 bpp, QP_INIT 6, wave images | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_200`, `tb_dec_rate_248`) |
+| Decoder from memory, 1904x64, 17 slices of 112x16, 10 bpp, QP_INIT 0, fine wave | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_spr17`) |
+| Decoder from memory, random frames of 2 to 30 slices per row at every rate, and frames of 2, 4, 5 and 30 slices per row with short last slices | 4 pixels per clock | 4.000 on every frame but one, no output gap | `test` (`tb_dec_rate_sweep_1` to `_3`, `tb_dec_rate_spr30`, `tb_dec_rate_spr2`, `tb_dec_rate_spr45`) |
+| Decoder from memory, 632x286, 104x22 slices, 8 bpp, QP_INIT 1, fine wave (also frame 5 of `tb_dec_rate_sweep_1_rs`) | 4 pixels per clock | 3.994 (missed, see known issues) | `test` (`tb_dec_rate_dense_start`, known issue) |
 | Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
-| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 99,623 (before the storage cuts 126,566) | `synth` |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (996,628 cells, 99,623 registers, 17.28 mm² with 25 SRAM macros) | `synth` |
+| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 101,386 (before the storage cuts 126,566) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.08 ns (1,003,469 cells, 101,386 registers, 17.84 mm² with 25 SRAM macros) | `synth` |
 | Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen inside each unit; paths between units not timed by any layout (see known issues) | `pnr` (one `pnr-<unit>` run each) |
 | Gate-level runs, zero delay | pass | unit tests on routed netlists 6 of 6 (`sch_regs`, `sch_dec_out`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
@@ -137,9 +141,9 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-Three tests fail as known issues, listed in `dv/known_issues.txt` with the
-one expectation that each excuses. Any other failure of a listed test, such
-as a slice or pixel that differs from the model, a failed assertion or a
+Six tests fail as known issues, listed in `dv/known_issues.txt` with the
+expectations that each excuses. Any other failure of a listed test, such as
+a slice or pixel that differs from the model, a failed assertion or a
 watchdog stop, fails `make test` (test plan, section 2).
 
 * The encoder misses four pixels per clock on a frame of 1912-pixel slices
@@ -153,12 +157,21 @@ watchdog stop, fails `make test` (test plan, section 2).
   frame. A third window bank reached 4.000 in a trial but costs about 4,100
   flops and was not taken into this release (Design Review Record, section
   6, finding W1).
-* The decoder output misses one beat per clock on one frame of the decoder
-  rate sweeps (`tb_dec_rate_sweep_2`, frame 10): 1864x192 with 80x24 slices
-  beside a 24-pixel slice, 8 bpp, QP_INIT 0, noise of swing 73/1000. It
-  shows 23 gaps of 2 clocks on line 168, the first line of the last slice
-  row, from beat 420 to 464 (3.99794 pixels per clock), and every pixel
-  matches the model.
+* The decoder output misses one beat per clock on a frame whose first slice
+  row costs nearly the cost cap (`tb_dec_rate_dense_start` and its
+  random-start variant, and frame 5 of `tb_dec_rate_sweep_1_rs`: 632x286
+  with 104x22 slices, 8 bpp, QP_INIT 1, a fine wave). At frame start the
+  fetch reads the first slice of every column in turn, and block row 1 of
+  column 5 lands about 220 clocks after the parser asks for it, after the
+  output has started (3.99443 pixels per clock, every pixel as the model
+  decodes it). The lookahead holds every line that has landed, so the fetch
+  order and the memory bandwidth bound this frame.
+* The fetch reads one slice ahead of its consumer, which covers read data
+  that comes up to about 60 clocks late in a 72x96 frame of 64x4 slices,
+  whose slice rows parse in 72 clocks. With read data 120 clocks late and
+  random gaps, every second fresh slice of column 0 waits about 60 clocks
+  (parser unit test `sweep_gap_spr2_w1_10`). The throughput target assumes
+  memory answering in 40 cycles.
 * M051 (the mux context bank choice) and M060 (the agent's frame end) are
   killed only by unit tests whose stimulus the parent unit never sends
   (segments shorter than a block, a frame mark right after a burst), so they
