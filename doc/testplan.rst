@@ -577,12 +577,13 @@ one-slice partial update in mid-frame           partial, no10_partial,
 ==============================================  ===============================
 
 A test that fails for a known reason is listed in ``dv/known_issues.txt``
-with the one expectation it excuses and the reason. The test runner passes
-the expectation to that test alone in ``SCH_TB_KNOWN_ISSUE``, which only
-the top-level testbench and the parser's unit testbench read, so a listed test
-of another unit cannot be excused. The harness then prints a failure whose
-text is the expectation, alone or followed by its measured value in
-parentheses, on a line starting with KNOWN and does not count it as an error.
+once for every expectation it excuses, each with its reason. The test runner
+passes the expectations to that test alone in ``SCH_TB_KNOWN_ISSUE``, one a
+line, which only the top-level testbench and the parser's unit testbench read,
+so a listed test of another unit cannot be excused. The harness then prints a
+failure whose text is one of the expectations, alone or followed by its
+measured value in parentheses, on a line starting with KNOWN and does not
+count it as an error.
 Every other failure, including a failed assertion, which makes the simulator
 exit non-zero, still fails the test. The runner judges each test as given in
 the following table.
@@ -593,7 +594,7 @@ Outcome of the run                           Listed test            Other test
 exit 0, PASS line, no FAIL or KNOWN line     passed, to be removed  passed
                                              from the list
 exit 0, PASS line, no FAIL line, KNOWN       failed as listed       failed
-lines of the listed expectation alone
+lines of the listed expectations alone
 any other, a time-out included               failed                 failed
 ===========================================  =====================  ==========
 

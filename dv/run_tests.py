@@ -16,10 +16,12 @@ from pathlib import Path
 
 
 # A known issue is a line of three fields: the test name, the expectation it
-# excuses in double quotes, and the reason.
+# excuses in double quotes, and the reason. A test with several expectations
+# is listed once for each.
 KNOWN_ISSUE = re.compile(r'(\S+)\s+"([^"]+)"\s+(\S.*)')
 
 
+# Returns each listed test with its expectations and reasons in file order.
 def read_known_issues(path):
     known = {}
     if not path.exists():
@@ -34,9 +36,10 @@ def read_known_issues(path):
                 f"{path}:{number}: a known issue needs a test name, an expectation and a reason"
             )
         name, expectation, reason = match.groups()
-        if name in known:
-            sys.exit(f"{path}:{number}: test {name} is listed twice")
-        known[name] = (expectation, reason)
+        listed = known.setdefault(name, {})
+        if expectation in listed:
+            sys.exit(f'{path}:{number}: test {name} lists "{expectation}" twice')
+        listed[expectation] = reason
     return known
 
 
@@ -109,15 +112,19 @@ def excuses(expectation, message):
     return message == expectation or message.startswith(expectation + " (")
 
 
+def excusing(expectations, message):
+    return next((item for item in expectations if excuses(item, message)), None)
+
+
 def known_messages(log_text):
     return [line for line in log_text.splitlines() if line.startswith("KNOWN")]
 
 
 # A test passes when its command exits 0, prints a line starting with PASS and
 # prints no line starting with FAIL. A line starting with KNOWN is a failure
-# excused by the harness, which is allowed only in a test listed with that
-# expectation. Returns None or the reason of the failure.
-def judge(returncode, log_text, expectation=None):
+# excused by the harness, which is allowed only in a test listed with an
+# expectation that excuses it. Returns None or the reason of the failure.
+def judge(returncode, log_text, expectations=()):
     lines = log_text.splitlines()
     passed = any(line.startswith("PASS") for line in lines)
     failed = any(line.startswith("FAIL") for line in lines)
@@ -128,23 +135,24 @@ def judge(returncode, log_text, expectation=None):
     if not passed:
         return "no PASS line"
     for line in known_messages(log_text):
-        if expectation is None:
+        if not expectations:
             return "KNOWN line in a test not listed"
         match = KNOWN_LINE.fullmatch(line)
-        if not match or not excuses(expectation, match.group(1)):
+        if not match or excusing(expectations, match.group(1)) is None:
             return "KNOWN line of another expectation"
     return None
 
 
 # Runs a command with its output in a log, in a job slot of its own. The whole
 # process group is killed on a time-out, so no simulator is left behind.
-# The excuse of a known issue reaches the command only when it is given, and
-# never from the caller's environment. Returns None on a time-out.
-def run_logged(command, log_path, timeout, cwd=None, expectation=None):
+# The expectations of a known issue reach the command one a line, only when
+# they are given and never from the caller's environment. Returns None on a
+# time-out.
+def run_logged(command, log_path, timeout, cwd=None, expectations=()):
     environment = dict(os.environ)
     environment.pop(EXCUSE_VARIABLE, None)
-    if expectation is not None:
-        environment[EXCUSE_VARIABLE] = expectation
+    if expectations:
+        environment[EXCUSE_VARIABLE] = "\n".join(expectations)
     token = SLOTS.acquire()
     try:
         with open(log_path, "w") as log:
@@ -168,23 +176,27 @@ def run_logged(command, log_path, timeout, cwd=None, expectation=None):
         SLOTS.release(token)
 
 
-# A test ends as PASS, as KNOWN with the first excused failure, or as FAIL
-# with its reason.
-def run_one(name, make, log_dir, timeout, expectation=None):
+# A test ends as PASS, as KNOWN with the first excused failure of each
+# expectation that failed, or as FAIL with its reason.
+def run_one(name, make, log_dir, timeout, expectations=()):
     log_path = log_dir / f"{name}.log"
     start = time.monotonic()
     command = [make, "--no-print-directory", "-s", f"run-{name}"]
-    returncode = run_logged(command, log_path, timeout, expectation=expectation)
+    returncode = run_logged(command, log_path, timeout, expectations=expectations)
     seconds = time.monotonic() - start
     if returncode is None:
         return name, ("FAIL", f"time-out after {timeout} s"), seconds, log_path
     log_text = log_path.read_text(errors="replace")
-    reason = judge(returncode, log_text, expectation)
+    reason = judge(returncode, log_text, expectations)
     if reason is not None:
         return name, ("FAIL", reason), seconds, log_path
-    messages = known_messages(log_text)
-    if messages:
-        return name, ("KNOWN", KNOWN_LINE.fullmatch(messages[0]).group(1)), seconds, log_path
+
+    first = {}
+    for line in known_messages(log_text):
+        message = KNOWN_LINE.fullmatch(line).group(1)
+        first.setdefault(excusing(expectations, message), message)
+    if first:
+        return name, ("KNOWN", list(first.values())), seconds, log_path
     return name, ("PASS", ""), seconds, log_path
 
 
@@ -194,15 +206,15 @@ def run_one(name, make, log_dir, timeout, expectation=None):
 
 
 # A verdict file holds the time taken, then PASS, KNOWN or the reason of the
-# failure, and after KNOWN the first excused failure. A test without one has
-# not run to its end in this make call.
+# failure, and after KNOWN the excused failures, one a line. A test without
+# one has not run to its end in this make call.
 def write_verdict(log_dir, name, outcome, seconds):
     path = log_dir / f"{name}.verdict"
     part = path.with_suffix(".part")
     verdict, detail = outcome
     lines = [f"{seconds:.1f}", detail if verdict == "FAIL" else verdict]
     if verdict == "KNOWN":
-        lines.append(detail)
+        lines += detail
     part.write_text("\n".join(lines) + "\n")
     part.replace(path)
 
@@ -212,32 +224,46 @@ def read_verdict(log_dir, name):
     try:
         lines = (log_dir / f"{name}.verdict").read_text().splitlines()
         seconds, verdict = float(lines[0]), lines[1]
-        detail = lines[2] if verdict == "KNOWN" else ""
+        detail = lines[2:] if verdict == "KNOWN" else ""
     except (OSError, ValueError, IndexError):
         return ("FAIL", "no verdict"), 0.0, log_path
+    if verdict == "KNOWN" and not detail:
+        return ("FAIL", "KNOWN verdict without an excused failure"), seconds, log_path
     if verdict in ("PASS", "KNOWN"):
         return (verdict, detail), seconds, log_path
     return ("FAIL", verdict), seconds, log_path
 
 
-# A listed test counts as failed as listed only when its one expectation
-# failed and nothing else did. Any other failure of it fails the run.
+# A listed test counts as failed as listed only when every excused failure
+# matches one of its expectations and nothing else failed. Any other failure
+# of it fails the run. An expectation that did not fail is only noted.
 def tally(tests, outcomes, known):
     passed = failed = known_failed = 0
     for name in tests:
         (verdict, detail), seconds, log_path = outcomes[name]
+        listed = known.get(name, {})
         if verdict == "PASS":
             passed += 1
-            note = "  (listed as a known issue, remove it)" if name in known else ""
+            note = "  (listed as a known issue, remove it)" if listed else ""
             print(f"PASS   {name:32} {seconds:7.1f} s{note}")
-        elif verdict == "KNOWN" and name in known and excuses(known[name][0], detail):
+            continue
+
+        matched = [excusing(listed, message) for message in detail] if verdict == "KNOWN" else []
+        if matched and None not in matched:
             known_failed += 1
-            print(f"KNOWN  {name:32} {seconds:7.1f} s  {detail}: {known[name][1]}")
-        else:
-            if verdict == "KNOWN":
-                detail = f"excused failure not listed for this test ({detail})"
-            failed += 1
-            print(f"FAIL   {name:32} {seconds:7.1f} s  {detail}, see {log_path}")
+            print(f"KNOWN  {name:32} {seconds:7.1f} s  {detail[0]}: {listed[matched[0]]}")
+            for message, expectation in zip(detail[1:], matched[1:]):
+                print(f"{'':51}{message}: {listed[expectation]}")
+            for expectation in listed:
+                if expectation not in matched:
+                    print(f'note: {name} did not fail "{expectation}", remove that line')
+            continue
+
+        if verdict == "KNOWN":
+            unlisted = detail[matched.index(None)]
+            detail = f"excused failure not listed for this test ({unlisted})"
+        failed += 1
+        print(f"FAIL   {name:32} {seconds:7.1f} s  {detail}, see {log_path}")
     for name in known:
         if name not in outcomes:
             print(f"note: known issue {name} names no test that ran")
@@ -273,8 +299,8 @@ def main():
 
     known = read_known_issues(arguments.known)
 
-    def expectation(name):
-        return known[name][0] if name in known else None
+    def expectations(name):
+        return tuple(known.get(name, ()))
 
     # A verdict is removed first, so that a run cut short leaves none.
     if arguments.one:
@@ -283,7 +309,7 @@ def main():
         name = tests[0]
         (arguments.logs / f"{name}.verdict").unlink(missing_ok=True)
         _, outcome, seconds, _ = run_one(
-            name, arguments.make, arguments.logs, arguments.timeout, expectation(name)
+            name, arguments.make, arguments.logs, arguments.timeout, expectations(name)
         )
         write_verdict(arguments.logs, name, outcome, seconds)
         return 0
@@ -301,7 +327,7 @@ def main():
                     arguments.make,
                     arguments.logs,
                     arguments.timeout,
-                    expectation(name),
+                    expectations(name),
                 )
                 for name in tests
             ]

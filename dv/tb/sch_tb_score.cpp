@@ -34,23 +34,41 @@ namespace {
 constexpr int kPrintLimit = 40;
 
 uint64_t errors = 0;
-uint64_t excused = 0;
 uint64_t checks[kCheckCount] = {};
 
+struct KnownIssue {
+  std::string expectation;
+  uint64_t excused = 0;
+};
+
 // The test runner sets SCH_TB_KNOWN_ISSUE only for a test listed as a known
-// issue. A failure is excused when its text is that expectation, alone or
-// followed by the measured value in parentheses, and any other still fails.
-const char* known_issue() {
-  static const char* const label = std::getenv("SCH_TB_KNOWN_ISSUE");
-  return label && *label ? label : nullptr;
+// issue, with its expectations one a line. A failure is excused when its text
+// is one of them, alone or followed by the measured value in parentheses, and
+// any other still fails.
+std::vector<KnownIssue>& known_issues() {
+  static std::vector<KnownIssue> issues = [] {
+    std::vector<KnownIssue> list;
+    const char* value = std::getenv("SCH_TB_KNOWN_ISSUE");
+    std::string text = value ? value : "";
+    size_t start = 0;
+    while (start <= text.size()) {
+      size_t end = std::min(text.find('\n', start), text.size());
+      if (end > start) list.push_back({text.substr(start, end - start)});
+      start = end + 1;
+    }
+    return list;
+  }();
+  return issues;
 }
 
-bool is_known_issue(const char* text) {
-  const char* label = known_issue();
-  if (!label) return false;
-  size_t length = std::strlen(label);
-  if (std::strncmp(text, label, length) != 0) return false;
-  return text[length] == '\0' || std::strncmp(text + length, " (", 2) == 0;
+KnownIssue* known_issue(const char* text) {
+  for (KnownIssue& issue : known_issues()) {
+    const std::string& label = issue.expectation;
+    if (std::strncmp(text, label.c_str(), label.size()) != 0) continue;
+    const char* rest = text + label.size();
+    if (*rest == '\0' || std::strncmp(rest, " (", 2) == 0) return &issue;
+  }
+  return nullptr;
 }
 
 }  // namespace
@@ -63,9 +81,9 @@ void fail(const char* format, ...) {
   va_end(args);
   unsigned long long now = cycle();
 
-  if (is_known_issue(text)) {
-    ++excused;
-    if (excused <= kPrintLimit) std::printf("KNOWN cycle %llu: %s\n", now, text);
+  if (KnownIssue* issue = known_issue(text)) {
+    ++issue->excused;
+    if (issue->excused <= kPrintLimit) std::printf("KNOWN cycle %llu: %s\n", now, text);
     std::fflush(stdout);
     return;
   }
@@ -1068,9 +1086,9 @@ extern "C" int tb_report() {
               "%d error responses, %d error read beats\n",
               tb_axi_stat(0), tb_axi_stat(1), tb_axi_stat(6), tb_axi_stat(7), tb_axi_stat(4),
               tb_axi_stat(5));
-  if (known_issue())
-    std::printf("excused failures of \"%s\": %llu\n", known_issue(),
-                static_cast<unsigned long long>(excused));
+  for (const KnownIssue& issue : known_issues())
+    std::printf("excused failures of \"%s\": %llu\n", issue.expectation.c_str(),
+                static_cast<unsigned long long>(issue.excused));
   if (total == 0) fail("the test checked nothing");
   std::fflush(stdout);
   return int(std::min<uint64_t>(errors, 0x7FFFFFFF));

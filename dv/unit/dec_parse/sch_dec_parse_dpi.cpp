@@ -243,15 +243,21 @@ extern "C" int sch_dp_encode(int seed) {
   return int(f.mem.size());
 }
 
-// The test runner names a known issue's expectation in SCH_TB_KNOWN_ISSUE.
-// Returns 1 when the failure text is that expectation, alone or followed by
-// its measured value in parentheses.
+// The test runner names a known issue's expectations in SCH_TB_KNOWN_ISSUE,
+// one a line. Returns 1 when the failure text is one of them, alone or
+// followed by its measured value in parentheses.
 extern "C" int sch_dp_known_issue(const char* text) {
   const char* label = std::getenv("SCH_TB_KNOWN_ISSUE");
-  if (label == nullptr || *label == '\0' || text == nullptr) return 0;
-  const size_t length = std::strlen(label);
-  if (std::strncmp(text, label, length) != 0) return 0;
-  return text[length] == '\0' || std::strncmp(text + length, " (", 2) == 0 ? 1 : 0;
+  if (label == nullptr || text == nullptr) return 0;
+  while (*label != '\0') {
+    const char* end = std::strchr(label, '\n');
+    const size_t length = end ? size_t(end - label) : std::strlen(label);
+    if (length > 0 && std::strncmp(text, label, length) == 0 &&
+        (text[length] == '\0' || std::strncmp(text + length, " (", 2) == 0))
+      return 1;
+    label += end ? length + 1 : length;
+  }
+  return 0;
 }
 
 extern "C" void sch_dp_resize(int bytes) { frame().mem.assign(size_t(bytes), 0); }

@@ -207,7 +207,7 @@ module sch_dec_parse_tb #(
     end
   end
 
-  // A test listed as a known issue prints its one expected failure as KNOWN
+  // A test listed as a known issue prints its listed failures as KNOWN
   task automatic fail(input string message);
     if (sch_dp_known_issue(message) != 0) begin
       $display("KNOWN cycle %0d: %s", cycle, message);
@@ -1400,17 +1400,23 @@ module sch_dec_parse_tb #(
                block_span / (expected.size() - 1),
                (100 * block_span / (expected.size() - 1)) % 100);
       if (block_span > 4 * expected.size() + expected.size() / 25 + 16) begin
-        fail($sformatf("parse took %0d cycles for %0d blocks", block_span, expected.size()));
+        fail($sformatf(
+             "parse took too long (%0d cycles for %0d blocks)", block_span, expected.size()));
       end
       // line 0 of the first block row leaves at the block rate, so it is not timed
       if (STALL_FREE && beat_span != FrameBeats - FRAME_W / 4 - 1) begin
         fail($sformatf(
-             "output stalled %0d clocks in the last %0d beats",
-             beat_span - (FrameBeats - FRAME_W / 4 - 1), FrameBeats - FRAME_W / 4));
+             "output stalled (%0d clocks in the last %0d beats)",
+             beat_span - (FrameBeats - FRAME_W / 4 - 1),
+             FrameBeats - FRAME_W / 4
+             ));
       end
       if (beat_span > (FrameBeats - FRAME_W / 4) * 26 / 25 + 16) begin
         fail($sformatf(
-             "output took %0d cycles for the last %0d beats", beat_span, FrameBeats - FRAME_W / 4));
+             "output took too long (%0d cycles for the last %0d beats)",
+             beat_span,
+             FrameBeats - FRAME_W / 4
+             ));
       end
     end
     if (STEADY) begin

@@ -138,7 +138,7 @@ check on every slice, block and pixel with every mode.
 ## Known issues
 
 Three tests fail as known issues, listed in `dv/known_issues.txt` with the
-one expectation that each excuses. Any other failure of a listed test, such
+expectations that each excuses. Any other failure of a listed test, such
 as a slice or pixel that differs from the model, a failed assertion or a
 watchdog stop, fails `make test` (test plan, section 2).
 
