@@ -609,12 +609,24 @@ lines of the listed expectations alone
 any other, a time-out included               failed                 failed
 ===========================================  =====================  ==========
 
-A test that failed as listed does not fail ``make test``. On the current
-design the listed tests are ``throughput_1912_co`` and its random-start
-variant, and they excuse only ``encoder sustains four pixels per clock``. The
-encoder holds its input for 9,774 clocks of that frame (Design Review Record,
-section 6, finding W1), and every slice, pixel and assertion of the frame is
-judged as in any other test.
+A test that failed as listed does not fail ``make test``. The listed tests
+of the current design are given in the following table. Every slice, pixel,
+block and assertion of their frames is judged as in any other test.
+
+==============================  ==================================================
+Test                            Expectations excused
+==============================  ==================================================
+``throughput_1912_co`` and its  ``encoder sustains four pixels per clock``, the
+random-start variant            encoder holds its input for 9,774 clocks of that
+                                frame (Design Review Record, section 6, W1)
+``dec_rate_dense_start`` and    the decoder output rate of a frame whose first
+its random-start variant, and   slice row costs nearly the cost cap (Design
+frame 5 of                      Review Record, section 9, L6)
+``dec_rate_sweep_1_rs``
+``sweep_gap_spr2_w1_10``        the block stream stall and the parse and output
+(parser unit test)              times with read data 120 clocks late (Design
+                                Review Record, section 9, L7)
+==============================  ==================================================
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
