@@ -1514,29 +1514,30 @@ synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
 across the borders. Column "after" comes from a run of the present RTL, after
 the cuts and after the repairs of the parser lookahead, the format hold and
-the reset outputs, which has 1,008,557 cells in all and meets 12.5 ns by
-0.23 ns. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
+the reset outputs and after the parser's lookahead and read buffer change,
+which has 1,015,290 cells in all and meets 12.5 ns by 0.04 ns, with the
+latest path from the decision's ``last_dpcm`` into the DPCM evaluator. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
 is in mm², and the macros are counted in the area.
 
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 Unit            Cells       Cells       Registers   Registers   Area     Area     Macros   Macros
                 before      after       before      after       before   after    before   after
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
-sch_regs        17,520      17,388      3,259       3,260       0.29     0.29     0        0
-sch_ingest      19,608      19,733      3,876       3,876       0.94     0.94     4        4
-sch_enc_nbr     41,601      37,568      6,984       6,165       1.92     1.26     9        5
-sch_ev_mp       15,281      19,704      1,959       2,948       0.22     0.30     0        0
-sch_ev_xform    71,768      73,531      9,080       9,754       1.03     1.07     0        0
-sch_ev_bp       171,167     167,994     17,641      12,267      2.31     2.07     0        0
-sch_ev_dpcm     106,982     102,691     9,277       8,842       1.37     1.32     0        0
-sch_decide      83,318      47,705      17,252      6,782       1.44     0.71     0        0
-sch_ent_enc     12,906      12,801      1,621       1,621       0.18     0.18     0        0
-sch_mux         199,469     180,065     26,303      17,686      3.13     2.67     1        2
-sch_fm_agent    9,694       9,734       1,633       1,633       0.15     0.15     0        0
-sch_dec_parse   147,135     148,199     14,974      13,888      2.75     2.71     6        6
-sch_dec_recon   167,649     162,844     11,594      9,467       2.64     2.51     4        4
-sch_dec_out     7,547       7,585       1,482       1,482       1.18     1.18     4        4
-Total           1,071,645   1,007,542   126,935     99,671      19.54    17.36    28       25
+sch_regs        17,520      17,392      3,259       3,260       0.29     0.29     0        0
+sch_ingest      19,608      19,674      3,876       3,876       0.94     0.94     4        4
+sch_enc_nbr     41,601      37,417      6,984       6,165       1.92     1.26     9        5
+sch_ev_mp       15,281      19,848      1,959       2,948       0.22     0.30     0        0
+sch_ev_xform    71,768      72,754      9,080       9,754       1.03     1.07     0        0
+sch_ev_bp       171,167     168,131     17,641      12,267      2.31     2.06     0        0
+sch_ev_dpcm     106,982     103,832     9,277       8,842       1.37     1.33     0        0
+sch_decide      83,318      47,809      17,252      6,782       1.44     0.72     0        0
+sch_ent_enc     12,906      12,861      1,621       1,621       0.18     0.18     0        0
+sch_mux         199,469     177,511     26,303      17,686      3.13     2.66     1        2
+sch_fm_agent    9,694       9,728       1,633       1,633       0.15     0.15     0        0
+sch_dec_parse   147,135     158,131     14,974      15,642      2.75     3.33     6        6
+sch_dec_recon   167,649     161,636     11,594      9,467       2.64     2.50     4        4
+sch_dec_out     7,547       7,578       1,482       1,482       1.18     1.18     4        4
+Total           1,071,645   1,014,302   126,935     101,425     19.54    17.97    28       25
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 
 The midpoint, transform and block-prediction evaluators grew by the holds

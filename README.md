@@ -194,7 +194,7 @@ watchdog stop, fails `make test` (test plan, section 2).
   functions, so the coverage figures count about 1,060 line points and
   overstate how much of the logic ran.
 * Timing is the synthesis estimate for the whole design. The flat run meets
-  12.5 ns by 0.01 ns and the run that keeps every unit apart by 0.23 ns, and
+  12.5 ns by 0.08 ns and the run that keeps every unit apart by 0.04 ns, and
   runs of nearly the same RTL have given between +0.01 and +0.25 ns, so the
   margin is thin. The layouts are of single units (design description,
   section 12.1). Their minimum input delay of 0.18 ns is the earliest
@@ -210,7 +210,7 @@ watchdog stop, fails `make test` (test plan, section 2).
   load, drive or input transition, so the wire and the load between units
   are timed in neither layout. The only figure for these paths is the
   synthesis estimate of the whole design (`make synth`), which meets 12.5 ns
-  by 0.01 ns over all its paths.
+  by 0.08 ns over all its paths.
 * The gate-level runs of the whole design use the netlist of synthesis, not
   of a layout, run with zero delay, cover the default build and one small
   frame, and cannot run the block checks or the bound checkers, because
