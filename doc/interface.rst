@@ -219,7 +219,8 @@ last beat of each line, paced by ``m_axis_tready``. The frame completes with
 its last beat, which raises ``DEC_DONE``. Clearing ``DEC_EN`` lets a running
 frame complete. The first beat of a frame leaves once its first block row
 has been decoded, so the output runs at one beat per clock from the first
-beat. The decoder completes every frame whatever the slice data, and
+beat while frame memory returns read data within 40 clocks of its address.
+The decoder completes every frame whatever the slice data, and
 corrupted data can stall its output (slice format specification, section
 5.3).
 
