@@ -25,6 +25,8 @@ module sch_dec_parse_tb #(
     // no output stall past line 0
     parameter bit WAVE          = 1'b0,
     parameter bit STALL_FREE    = 1'b0,
+    // The memory takes the last RdRowEnd of a frame only after the frame done
+    parameter bit ROW_END_HOLD  = 1'b0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
 );
@@ -1035,6 +1037,8 @@ module sch_dec_parse_tb #(
   int          rows_seen_open;
   int unsigned commands;
   int unsigned slices_cut;
+  int unsigned release_cycle;
+  int unsigned row_ends_held;
 
   task automatic memory_reset();
     beats.delete();
@@ -1272,7 +1276,10 @@ module sch_dec_parse_tb #(
     if (!SCH_HAS_BP && bp_seen != frame_bp_blocks) begin
       fail($sformatf("%0d block-prediction flags, expected %0d", bp_seen, frame_bp_blocks));
     end
-    if (open_row != Sr) begin
+    // With the hold the last row end can still wait, and the frame start
+    // check finds it if it is still there then.
+    if (open_row != Sr && !(ROW_END_HOLD && open_row == Sr - 1 && rd.cmd_valid
+                             && rd.cmd_type == RdRowEnd)) begin
       fail($sformatf("frame ended with row %0d open", open_row));
     end
     foreach (next_beat[s]) begin
@@ -1335,6 +1342,13 @@ module sch_dec_parse_tb #(
 
     if (ctl.dec_frame_start === 1'b1) begin
       if (!allow) fail("frame start while not allowed");
+      if (rd.cmd_valid || beats.size() != 0) begin
+        fail($sformatf(
+             "frame start with a read command waiting (%b) or %0d read beats due",
+             rd.cmd_valid,
+             beats.size()
+             ));
+      end
       decoder_busy = 1'b1;
       frames_started++;
       checking      = 1'b1;
@@ -1376,6 +1390,8 @@ module sch_dec_parse_tb #(
     if (ctl.dec_frame_done === 1'b1) begin
       decoder_busy = 1'b0;
       frames_done++;
+      release_cycle = cycle + 32;
+      if (rd.cmd_valid && rd.cmd_type == RdRowEnd) row_ends_held++;
     end
   endtask
 
@@ -1437,6 +1453,13 @@ module sch_dec_parse_tb #(
     allow = !decoder_busy && frames_started < FRAMES + (MID_RESET ? 1 : 0);
     ctl.dec_start_allow = allow;
     rd.cmd_ready = ($urandom_range(99) < ready_percent);
+
+    // last row end held
+    if (ROW_END_HOLD && rd.cmd_valid && rd.cmd_type == RdRowEnd && int'(rd.cmd_row) == Sr - 1
+        && (decoder_busy || cycle < release_cycle)) begin
+      rd.cmd_ready = 1'b0;
+    end
+
     if (!rd.r_valid || r_taken) begin
       rd.r_valid = 1'b0;
       if (beats.size() != 0 && beats[0].due <= cycle && $urandom_range(99) < data_percent) begin
@@ -1554,6 +1577,7 @@ module sch_dec_parse_tb #(
     end
     if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
     if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
+    if (ROW_END_HOLD && row_ends_held == 0) fail("no row end was still waiting at a frame done");
     if (errors == 0) begin
       $display(
           "PASS sch_dec_parse_tb: %0d frames, %0d blocks, %0d reads, %0d overrun steps, %0d slices cut",

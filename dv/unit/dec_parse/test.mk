@@ -27,7 +27,7 @@ UNIT_TESTS += dec_parse_small dec_parse_narrow dec_parse_wide_rate dec_parse_wid
   dec_parse_rc_small dec_parse_rc_narrow dec_parse_rc_wide dec_parse_rc_sliver \
   dec_parse_rc_long dec_parse_rc_reset dec_parse_rc_random_start dec_parse_rc_corrupt \
   dec_parse_dpcm_rate dec_parse_dpcm_column_rate dec_parse_pair_rate dec_parse_sliver_rate dec_parse_wave_rate dec_parse_reset_wide \
-  dec_parse_triple_rate dec_parse_quad_rate \
+  dec_parse_triple_rate dec_parse_quad_rate dec_parse_row_end_hold \
   dec_parse_model_small dec_parse_model_narrow dec_parse_model_wide dec_parse_model_sliver \
   dec_parse_model_column dec_parse_model_reset dec_parse_model_random_start dec_parse_model_nobp \
   dec_parse_model_corrupt dec_parse_model_corrupt_narrow
@@ -65,6 +65,7 @@ TEST_dec_parse_sliver_rate     = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_par
 TEST_dec_parse_wave_rate       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,34,$(DEC_PARSE_WAVE) THROUGHPUT=1 FRAMES=1 MODEL=1 WAVE=1 STALL_FREE=1)
 TEST_dec_parse_triple_rate     = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,35,$(DEC_PARSE_TRIPLE) THROUGHPUT=1 FRAMES=1 MODEL=1 WAVE=1 STALL_FREE=1)
 TEST_dec_parse_quad_rate       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,36,$(DEC_PARSE_QUAD) THROUGHPUT=1 FRAMES=1 MODEL=1 WAVE=1 STALL_FREE=1)
+TEST_dec_parse_row_end_hold    = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,37,$(DEC_PARSE_NARROW) ROW_END_HOLD=1)
 TEST_dec_parse_model_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,41,$(DEC_PARSE_TALL) MODEL=1)
 TEST_dec_parse_model_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,42,$(DEC_PARSE_EDGE) MODEL=1)
 TEST_dec_parse_model_wide         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,43,$(DEC_PARSE_DEEP) MODEL=1)
