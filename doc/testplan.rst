@@ -807,6 +807,16 @@ row each for four units of the run that had a single row
 M060 first survived their tests (``mux_context`` and ``fm_agent_random_1``),
 and the tests named below were written for them.
 
+M064 to M069 were drawn with seed 7319 from the read fetch
+(``sch_dec_parse_fetch``) and the lookahead buffer (``sch_dec_parse_buffer``).
+A draw of two control and two datapath lines across both files took all four
+from the fetch, so one line of each class was then drawn from the buffer
+alone. M064 first survived ``dec_parse_sparse`` and every other
+``dec_parse_*`` test, and ``dec_parse_row_end_hold`` was written for it. The
+rows of the parser (M027 to M030, M043, M044, M055, M056 and M064 to M069)
+were then run together by ``make mutants`` with the six parser units as
+``MUTANT_UNITS``, and the states below are those of that run.
+
 =====  ===========================  ============================  ==========
 Row    Unit                         Test                          State
 =====  ===========================  ============================  ==========
@@ -818,6 +828,12 @@ M057   ``sch_regs_apb``             ``regs_default``              killed
 M058   ``sch_dec_recon``            ``dec_recon_small``           killed
 M059   ``sch_fm_agent_burst``       ``fm_agent_random_1``         killed
 M060   ``sch_fm_agent_wr``          ``fm_agent_wr_frame_end``     killed
+M064   ``sch_dec_parse_fetch``      ``dec_parse_row_end_hold``    killed
+M065   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
+M066   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
+M067   ``sch_dec_parse_fetch``      ``dec_parse_sparse``          killed
+M068   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
+M069   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
 =====  ===========================  ============================  ==========
 
 ``mux_context_blocks`` and ``mux_context_short`` drive ``sch_mux_context``
@@ -847,6 +863,18 @@ half leave it out. Only the frames without the row mark kill M060, which
 then takes the burst count of the clock before the frame mark and ends the
 frame one response early. With the row mark in every frame the mutant meets
 every frame-end check (seeds 1 to 3, 400 frames each).
+
+``dec_parse_row_end_hold`` runs two frames of 200x12 pixels in four slice
+columns and two slice rows. The frame memory holds the last ``RdRowEnd`` of
+each frame in the command port until 32 clocks after the frame done, which
+the port allows, since it sets no limit on the wait of a command. The parser
+must start a frame only with an empty fetch (design description, section 6),
+and the testbench checks at every frame start, in every test, that no read
+command waits and no read beat is due. M064 lets the fetch report idle once
+its last row has ended, so the next frame starts while the row end still
+waits, and the check fails. In the other ``dec_parse_*`` tests the memory
+takes the row end long before the frame done, and the mutant meets every
+check. The top-level tests were not run on M064.
 
 5.3 Row M044
 ------------
