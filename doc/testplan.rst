@@ -836,9 +836,7 @@ State                  Meaning
 ``no-build``           The copy did not build
 =====================  ======================================================
 
-A unit joins the run once every row of it is killed, proved or waived. The
-parser's rate control (``sch_dec_parse_rate``) stays out, because M044 has
-neither been killed nor proved (section 5.3).
+A unit joins the run once every row of it is killed, proved or waived.
 
 5.2 Rows run by id
 ------------------
@@ -876,7 +874,7 @@ M064   ``sch_dec_parse_fetch``      ``dec_parse_row_end_hold``    killed
 M065   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
 M066   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
 M067   ``sch_dec_parse_fetch``      ``dec_parse_sparse``          killed
-M068   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
+M068   ``sch_dec_parse_buffer``     ``dec_parse_small``           killed
 M069   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
 =====  ===========================  ============================  ==========
 
