@@ -195,8 +195,9 @@ and ``s_axis_tready`` falls.
 In the decoder, backpressure starts at ``m_axis_tready``. The output ring
 fills, reconstruction stops, and step 3 of the parser waits for room in its
 two-entry block queue. The lookahead then stops consuming, the read windows
-fill and the fetch stops issuing reads. Read data is never held by the
-parser, because a read is issued only into window lines already allocated.
+fill and the fetch stops issuing reads. A read is issued only into window
+lines already allocated, so read data waits only while the parser's
+landing-line hold is full, which lasts a few clocks (section 8.1).
 
 4 Per-Slice Contexts
 ====================
@@ -223,7 +224,7 @@ Parser fetch                 Read row, read beat, read done,           Flops, 32
 Parser demux                 Slot grant of the next step, header and   ``sch_ram_sp``, with
                              component funnels with their drop and     three banks in flops
                              fill counts, bits left, byte offset,
-                             window base (613 bits)
+                             window base (614 bits)
 Parser read buffer           Read window of the slice column           RAM (section 5)
 Parser rate control          Fullness (16 bits), QP of the last eight  Flops, 32 entries
                              blocks, block count modulo 8 and a flag
@@ -259,7 +260,7 @@ Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
-Read buffer        parser          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
+Read buffer        parser          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
 Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
@@ -719,9 +720,12 @@ clock.
 ----------------
 
 The read buffer is split into one window per slice column. A window holds
-``512 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
-SPR, so a frame of 17 to 30 slices per row has windows of 16 lines (512
-bytes). The fetch visits the columns in turn and takes the visited column's
+``1024 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
+SPR, so a frame of 17 to 30 slices per row has windows of 32 lines (1 KB).
+A segment at the cost cap takes at most 64 bytes a block, which is
+``SLICE_W / 4`` lines. A frame with more than ``2^(s-1)`` slices per row has
+slices narrower than ``1920 >> (s-1)`` pixels, so a window can hold such a
+segment whole. The fetch visits the columns in turn and takes the visited column's
 state into registers one clock before it decides the request. It never picks
 a column twice in a row. A burst waits for a quarter window of room, at most
 8 lines, and then takes what fits up to 16 beats and the end of the slice. A
@@ -738,11 +742,11 @@ clock early and ignores the write of that clock, which costs at most a clock
 of beats per write. No more than two lines are ever held, and a read is never
 displaced by a landing line.
 
-The fetch keeps the state of every column in flops (102 bits a column). In
+The fetch keeps the state of every column in flops (107 bits a column). In
 one clock it reads the visited column, the column of the next context's
 base, the column of the landing line and the three columns of the
 lookahead, and updates the picked, consumed and ended columns. A
-single-port RAM cannot serve this, and the 3,264 bits of all 32 columns stay
+single-port RAM cannot serve this, and the 3,424 bits of all 32 columns stay
 under the 4,096 bits at which the RAM wrapper turns to macros.
 
 8.2 Decoder model and lookahead
@@ -751,7 +755,7 @@ under the 4,096 bits at which the RAM wrapper turns to macros.
 The parser runs the decoder model of the slice format specification, section
 5.1, per slice column. The slots of the next step are worked out when the
 step before consumes and kept in the context, so a step starts from a ready
-grant. Three lookahead buffers of three lines (96 bytes) each sit in front of
+grant. Three lookahead buffers of four lines (128 bytes) each sit in front of
 the read buffer. The front buffer feeds the running segment, the back buffer
 the next segment and the third buffer the one after it. A segment switch
 moves the back buffer to the front and the third to the back, so the step
@@ -776,7 +780,9 @@ SPR        Use of the buffers
            lines, the third buffer stays empty, and the load of the next
            context leaves the back buffer as it is. Where the slice ends, the
            third buffer takes the fresh slice of the same column.
-3 to 30    The third buffer takes the segment two columns on.
+3 to 30    The third buffer takes the segment two columns on. At the switch it
+           moves to the back with its lines, and the next context is not
+           loaded into the buffer again.
 =========  ==================================================================
 
 A buffer reads a line once the line fits beside the bytes it keeps after the
@@ -789,22 +795,38 @@ following reasons. Only the last slice of a row can be narrower than 64
 pixels, so a segment of 4 to 28 clocks always follows one of at least 32
 clocks. A buffer is loaded as the third buffer while the segment two before
 its own runs, so it has the clocks of at least one full segment to read its
-three lines (96 bytes, less the offset of its first byte in the line). The
+four lines, which hold at least 97 bytes from its first slot whatever the
+offset of that slot in its line. The
 context of the segment after next can come late when the context store uses
 its SRAM (section 8.3). The SRAM jobs fall behind only after a short segment,
 and the buffer is then loaded as the back buffer during a full segment. The
 front takes the port in every clock in which a line fits, and a landing line
 never takes the port from a read, so within a segment the front fills as in a
-frame of one slice column. Steps 0 to 2 of a fresh segment take 7 + 6 + 6
-slots (114 bytes), which the 96 bytes at the switch and the line read in the
-clock of step 0 cover.
+frame of one slice column. Steps 0 and 1 of any segment take at most
+7 + 6 slots (78 bytes) and steps 0 to 2 at most 19 slots (114 bytes), so the
+97 bytes at the switch and the line read in the clock of step 0 cover them.
+At frame start the windows are empty, and the fetch reads the first slice of
+every column in turn. A first slice row whose blocks cost nearly the cost cap
+can then leave the parser waiting for landed lines after the output has
+started (``make run-tb_dec_rate_dense_start``, a known issue).
 
-A row of a 64-pixel and an 8-pixel slice, of a 1912-pixel and an 8-pixel
-slice, of two 120-pixel slices and an 8-pixel slice, or of three 64-pixel
-slices and an 8-pixel slice leaves the decoder at four pixels per clock
-(``make run-tb_throughput_72``, ``make run-tb_throughput_1912``,
-``make run-dec_parse_wave_rate``, ``make run-dec_parse_triple_rate`` and
-``make run-dec_parse_quad_rate``).
+The decoder rate tests are listed in the following table. Each checks every
+clock from the first beat (or, in the parser unit tests, every block after
+the first block row) with read data 40 clocks after the address.
+
+==========================================  ====================================
+Frame                                       Test
+==========================================  ====================================
+64-pixel and 8-pixel slices                 ``tb_dec_rate_72``, ``dec_parse_wave_rate``
+1912-pixel and 8-pixel slices               ``tb_dec_rate_1912``
+Three 64-pixel and an 8-pixel slice         ``tb_dec_rate_200``, ``dec_parse_quad_rate``
+Two 120-pixel and an 8-pixel slice          ``tb_dec_rate_248``, ``dec_parse_triple_rate``
+17 slices of 112 pixels at QP_INIT 0        ``tb_dec_rate_spr17``
+30 slices per row, 2 per row, 4 and 5       ``tb_dec_rate_spr30``, ``tb_dec_rate_spr2``,
+per row with 2 and 7-block last slices      ``tb_dec_rate_spr45``
+Random frames of 2 to 30 slices per row     ``tb_dec_rate_sweep_1`` to ``_3``
+Costly segment starts, 2 to 30 per row      ``sweep_*`` (parser unit tests)
+==========================================  ====================================
 
 8.3 Four parsers
 ----------------
@@ -819,7 +841,7 @@ so the step still completes. Group values are decoded a clock after their
 step, off the step loop, and the block is pushed a clock after its step 3.
 
 The demux keeps the running context in a register. Between its segments a
-slice column's context (613 bits) is kept in the context store, which has
+slice column's context (614 bits) is kept in the context store, which has
 three banks of one context in flops and one 512x64 SRAM behind them, as the
 mux does (section 7.2). A bank holds a context, its slice column and ready
 and changed flags. The store keeps the running column, the next column and
@@ -1097,20 +1119,20 @@ following table.
 ========================  =========================  ============================  ==============================
 Store                     Bits                       Access per clock              Placed in
 ========================  =========================  ============================  ==============================
-Read buffer               131,072 (512 x 256)        One line written or read      Four 512x64 macros
+Read buffer               262,144 (1024 x 256)       One line written or read      Four 1024x64 macros
 Context store             32,768 (512 x 64)          One word written or read      One 512x64 macro
                                                      by the job
 k context                 12,288 (256 x 48)          One word written or read,     One 256x48 macro
                                                      never both
-Fetch column state        3,264 (32 x 102)           Five columns read, three      Flops, because of the ports
+Fetch column state        3,424 (32 x 107)           Six columns read, three       Flops, because of the ports
                                                      updated
-Context banks             1,839 (3 x 613)            A lookup reads any bank, a    Flops, because a whole context
+Context banks             1,842 (3 x 614)            A lookup reads any bank, a    Flops, because a whole context
                                                      segment end and the job       loads in one clock
                                                      write one each
-Running context           613                        Read and written whole        Flops
+Running context           614                        Read and written whole        Flops
                                                      every step
-Lookahead buffers         1,596 (2 x 798)            Front shifted, one line       Flops
-                                                     placed in either
+Lookahead buffers         3,168 (3 x 1,056)          Front shifted, one line       Flops
+                                                     placed in any
 Parsed step record        525                        Written whole every step      Flops
 Block assembly            944                        A quarter of the levels       Flops
                                                      written every step
@@ -1456,12 +1478,14 @@ its retire.
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 996,628 cells, of them 99,623 registers, and
-17.28 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.005 ns to spare by
-the layout estimate. The latest path runs inside the reconstruction, from its
-block input register ``in_blk`` to a register of its preparation stage
-``pre``. In the run before the repairs of the parser lookahead, the format
-hold and the reset outputs it met by 0.02 ns, with the latest path from the
+synth``. Built flat it has 1,003,469 cells, of them 101,386 registers, and
+17.84 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.08 ns to spare by
+the layout estimate. The latest path runs inside the parser's demux, from its
+running context ``current`` to a bank of the context store. Before the
+parser's third lookahead buffer, four-line buffers and larger read buffer it
+had 996,628 cells and 99,623 registers and met by 0.005 ns, with the latest
+path inside the reconstruction, and in the run before the repairs of the
+release 1.0 review it met by 0.02 ns, with the latest path from the
 decision's ``last_dpcm`` into a line 1 step register of the DPCM evaluator
 (section 11.4). Paths that
 missed the clock in earlier runs were rebuilt. The line 1 step of the
@@ -1482,36 +1506,38 @@ the parser's segment-end context and the reconstruction stages (section 8),
 the candidate hand-off (section 11.5), and the evaluators (section 12.2).
 Before these cuts the flat build had 1,058,752 cells, 126,566 registers and
 19.41 mm² with 28 SRAM macros, and met 12.5 ns by 0.20 ns. The aim was at
-most 100,000 registers, which the flat build now meets.
+most 100,000 registers, which the flat build met until the parser's lookahead
+repair added 1,763.
 
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
 across the borders. Column "after" comes from a run of the present RTL, after
 the cuts and after the repairs of the parser lookahead, the format hold and
-the reset outputs, which has 1,008,557 cells in all and meets 12.5 ns by
-0.23 ns. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
+the reset outputs and after the parser's lookahead and read buffer change,
+which has 1,015,290 cells in all and meets 12.5 ns by 0.04 ns, with the
+latest path from the decision's ``last_dpcm`` into the DPCM evaluator. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
 is in mm², and the macros are counted in the area.
 
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 Unit            Cells       Cells       Registers   Registers   Area     Area     Macros   Macros
                 before      after       before      after       before   after    before   after
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
-sch_regs        17,520      17,388      3,259       3,260       0.29     0.29     0        0
-sch_ingest      19,608      19,733      3,876       3,876       0.94     0.94     4        4
-sch_enc_nbr     41,601      37,568      6,984       6,165       1.92     1.26     9        5
-sch_ev_mp       15,281      19,704      1,959       2,948       0.22     0.30     0        0
-sch_ev_xform    71,768      73,531      9,080       9,754       1.03     1.07     0        0
-sch_ev_bp       171,167     167,994     17,641      12,267      2.31     2.07     0        0
-sch_ev_dpcm     106,982     102,691     9,277       8,842       1.37     1.32     0        0
-sch_decide      83,318      47,705      17,252      6,782       1.44     0.71     0        0
-sch_ent_enc     12,906      12,801      1,621       1,621       0.18     0.18     0        0
-sch_mux         199,469     180,065     26,303      17,686      3.13     2.67     1        2
-sch_fm_agent    9,694       9,734       1,633       1,633       0.15     0.15     0        0
-sch_dec_parse   147,135     148,199     14,974      13,888      2.75     2.71     6        6
-sch_dec_recon   167,649     162,844     11,594      9,467       2.64     2.51     4        4
-sch_dec_out     7,547       7,585       1,482       1,482       1.18     1.18     4        4
-Total           1,071,645   1,007,542   126,935     99,671      19.54    17.36    28       25
+sch_regs        17,520      17,392      3,259       3,260       0.29     0.29     0        0
+sch_ingest      19,608      19,674      3,876       3,876       0.94     0.94     4        4
+sch_enc_nbr     41,601      37,417      6,984       6,165       1.92     1.26     9        5
+sch_ev_mp       15,281      19,848      1,959       2,948       0.22     0.30     0        0
+sch_ev_xform    71,768      72,754      9,080       9,754       1.03     1.07     0        0
+sch_ev_bp       171,167     168,131     17,641      12,267      2.31     2.06     0        0
+sch_ev_dpcm     106,982     103,832     9,277       8,842       1.37     1.33     0        0
+sch_decide      83,318      47,809      17,252      6,782       1.44     0.72     0        0
+sch_ent_enc     12,906      12,861      1,621       1,621       0.18     0.18     0        0
+sch_mux         199,469     177,511     26,303      17,686      3.13     2.66     1        2
+sch_fm_agent    9,694       9,728       1,633       1,633       0.15     0.15     0        0
+sch_dec_parse   147,135     158,131     14,974      15,642      2.75     3.33     6        6
+sch_dec_recon   167,649     161,636     11,594      9,467       2.64     2.50     4        4
+sch_dec_out     7,547       7,578       1,482       1,482       1.18     1.18     4        4
+Total           1,071,645   1,014,302   126,935     101,425     19.54    17.97    28       25
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 
 The midpoint, transform and block-prediction evaluators grew by the holds
@@ -1520,7 +1546,7 @@ retires them, and the decision lost its banks of every candidate's payload
 (section 11.5). The mux holds per-substream word queues of 24 and 8 words
 (section 7.3) and two banks of a ten-line window (section 7.4), and its
 stores are listed in section 7.9. The parser keeps its demux contexts in one
-512x64 SRAM (section 8.3) and its fetch context, which is read five columns
+512x64 SRAM (section 8.3) and its fetch context, which is read six columns
 a clock, in flops. The stores of the parser and reconstruction are listed in
 section 8.9.
 
@@ -1618,7 +1644,7 @@ sch_decide     88,991   1.220  6.552  19.2   0.562  0.058  3.593  0.054  0.575  
 sch_ent_enc    15,192   0.210  0.506  46.3   3.152  0.289  4.274  0.176  0.222  0    proved       passed
 sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
 sch_fm_agent   11,793   0.172  0.428  45.2   2.217  0.322  4.497  0.167  0.225  0    proved       passed
-sch_dec_parse  164,677  2.859  7.022  41.9   0.820  0.172  3.913  0.110  0.637  0    proved       passed
+sch_dec_parse  181,460  3.512  8.629  41.7   0.464  0.229  3.773  0.132  0.562  0    proved       passed
 sch_dec_recon  175,288  2.626  6.443  42.0   0.654  0.065  4.110  0.102  0.437  0    proved       passed
 sch_dec_out    11,076   1.224  3.073  41.5   0.339  0.157  3.022  0.141  0.464  0    proved       passed
 =============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
@@ -1630,7 +1656,7 @@ than the minimum input delay, the shapes of each supply net are all joined,
 the grid reaches the supply pins of every macro by vias, and both steps of
 the proof close. ``sch_ingest`` and ``sch_dec_recon`` hold four 512x64
 macros each, ``sch_enc_nbr`` four 512x64 macros and one 256x48 macro,
-``sch_dec_parse`` five 512x64 macros and one 256x48 macro, ``sch_dec_out``
+``sch_dec_parse`` four 1024x64 macros, one 512x64 macro and one 256x48 macro, ``sch_dec_out``
 four 1024x64 macros and ``sch_mux`` one 512x64 macro and one 256x48 macro.
 
 The routed netlist of each unit is proved equal to its RTL in two steps. The
@@ -1646,11 +1672,12 @@ the RTL to the routed netlist of ``sch_ev_dpcm`` had given no answer in 30
 minutes, while its two steps took 7 minutes and 24 s (``make
 pnr-sch_ev_dpcm``).
 
-Every row comes from the present RTL. The rows of ``sch_regs``,
-``sch_fm_agent``, ``sch_dec_parse`` and ``sch_dec_out`` were laid out after
-the repairs of the format hold, the reset outputs and the parser lookahead.
-The other units, which these repairs left alone, were laid out before them
-on the same RTL.
+Every row comes from the present RTL. The row of ``sch_dec_parse`` was laid
+out after its third lookahead buffer, its four-line buffers and its read
+buffer of 1024 lines. The rows of ``sch_regs``, ``sch_fm_agent`` and
+``sch_dec_out`` were laid out after the repairs of the format hold and the
+reset outputs. The other units, which these changes left alone, were laid
+out before them on the same RTL.
 
 Each layout times its own unit against the port delays of the constraints
 alone. A path between two units may therefore use 8.75 ns in each of the two
@@ -1661,32 +1688,49 @@ the whole design (section 12).
 
 ``make pnr-gls`` runs unit testbenches on the routed netlists that ``make
 pnr`` wrote, with the standard-cell models of the PDK and, for
-``sch_dec_out``, the functional model of its SRAM macro from the PDK. The
-simulation is functional with zero delay. No SDF is read, the specify blocks
-and timing checks of the models are off, and the registers start at x until
-the synchronous reset sets them. Only the default build was laid out, so only
-tests with its parameters run. Each testbench instantiates the unit as its
-unit test does, and a module of the same name in ``syn/pnr/gls/`` joins the
-interfaces to the flat ports of the netlist. The outputs of ``sch_dec_out``
-reach its testbench 1 ns after the clock edge, because the cells switch with
-zero delay and the testbench samples on the rising edge. The tests (``make
+``sch_dec_out`` and ``sch_dec_parse``, the functional models of the SRAM
+macros from the PDK. The simulation is functional with zero delay. No SDF is
+read, the specify blocks and timing checks of the models are off, and the
+registers start at x until the synchronous reset sets them. Only the default
+build was laid out, so only tests with its parameters run. Each testbench
+instantiates the unit as its unit test does, and a module of the same name in
+``syn/pnr/gls/`` joins the interfaces to the flat ports of the netlist. The
+parser's testbench also contains the reconstruction and the output stage,
+which stay RTL, so the parser is the only netlist in its tests and its blocks
+are checked both where they leave it and as pixels at the output. The outputs
+of ``sch_dec_out`` and ``sch_dec_parse`` reach the logic that samples them
+1 ns after the clock edge, because the cells switch with zero delay and the
+testbench and the RTL sample on the rising edge. The tests (``make
 pnr-gls-<test>``) repeat the parameters and seed of a unit test, and their
 results on the layouts of the table above are listed in the following
-table.
+table. The parser's tests ran on its layout of the table above, the others on
+the layouts of their units before the parser's change, whose RTL it left
+alone.
 
-===================  ===========  =================================  ======
-Test                 Unit         Unit test repeated                 Result
-===================  ===========  =================================  ======
-regs_default         sch_regs     regs_default                       passed
-regs_long            sch_regs     regs_long (400,000 random clocks)  passed
-dec_out_small        sch_dec_out  dec_out_small                      passed
-dec_out_8bit         sch_dec_out  dec_out_8bit                       passed
-dec_out_reset        sch_dec_out  dec_out_reset                      passed
-dec_out_narrow_rate  sch_dec_out  dec_out_narrow_rate                passed
-===================  ===========  =================================  ======
+=====================  =============  =================================  =======
+Test                   Unit           Unit test repeated                 Result
+=====================  =============  =================================  =======
+regs_default           sch_regs       regs_default                       passed
+regs_long              sch_regs       regs_long (400,000 random clocks)  passed
+dec_out_small          sch_dec_out    dec_out_small                      passed
+dec_out_8bit           sch_dec_out    dec_out_8bit                       passed
+dec_out_reset          sch_dec_out    dec_out_reset                      passed
+dec_out_narrow_rate    sch_dec_out    dec_out_narrow_rate                passed
+dec_parse_small        sch_dec_parse  dec_parse_small                    passed
+dec_parse_wave_rate    sch_dec_parse  dec_parse_wave_rate                passed
+dec_parse_reset        sch_dec_parse  dec_parse_reset                    passed
+dec_parse_wide_random  sch_dec_parse  dec_parse_wide_random              passed
+dec_parse_triple_rate  sch_dec_parse  dec_parse_triple_rate              passed
+=====================  =============  =================================  =======
 
 As a probe of these tests, one XOR cell was changed to an XNOR in a copy of
-each netlist, and ``regs_default`` and ``dec_out_small`` then failed.
+the netlists of ``sch_regs`` and ``sch_dec_out``, and ``regs_default`` and
+``dec_out_small`` then failed. On the parser's layout before its change, an
+XOR changed to an XNOR in the demux's rate logic failed ``dec_parse_small``,
+``dec_parse_wave_rate`` and ``dec_parse_reset``. A changed cell on bit 1 of
+the fetch's count of outstanding reads passed those three and failed
+``dec_parse_wide_random`` by its cycle watchdog. No probe was run on the
+present parser layout.
 
 12.2 Evaluator Paths
 --------------------
@@ -1861,8 +1905,8 @@ check that the ten control outputs are known: ``s_axis_tready``,
 ``m_axi_arvalid``, ``m_axi_rready``, ``pready``, ``pslverr`` and ``irq``.
 A run with any of them unknown fails and ends there.
 
-The results on the flat netlist of the present RTL (``make synth``, 996,628
-cells, 99,623 registers and 25 SRAM macros) are listed in the following
+The results on the flat netlist of the present RTL (``make synth``, 1,003,469
+cells, 101,386 registers and 25 SRAM macros) are listed in the following
 table (``make pnr-gls-top-<test>``).
 
 ======  =====  ==============================  ======  ======

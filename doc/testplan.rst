@@ -79,11 +79,14 @@ is rewritten with four codes of quotient 2 to 7 at the k it now reads, so
 every value is ``2^14`` or more. The model's parse of the final memory
 counts the blocks that read a level wider than 14 bits with k of 12 or 13.
 
-The decoder rate tests load the model's coding of a 10-bit wave image, built
-in the C++ harness at the frame size. Its red sample at pixel x of line y is
-``(sin(0.2 (x + 84)) cos(0.28 (y + 84)) + 1) * 1023 / 2``, truncated to an
-integer and clamped to 0 to 1,023, with green at half of red (rounded down)
-and blue at 1,023 minus red.
+The decoder rate tests load the model's coding of a wave image, built in the
+C++ harness at the frame size and depth. Its red sample at pixel x of line y
+is ``(sin(fx (x + d)) cos(fy (y + d)) + 1) * M / 2``, truncated to an integer
+and clamped to 0 to M, with green at half of red (rounded down) and blue at M
+minus red. M is 1,023 at 10 bits and 255 at 8 bits. Unless a test gives its
+own, fx is 0.2, fy 0.28 and d 84. The noise image of the same tests draws
+every sample evenly from mid-grey plus or minus a swing, given in thousandths
+of full scale, from a seed of its own.
 
 The slave checks the rules of the interface datasheet, section 2, which are
 listed in the following table. A violation fails the test.
@@ -515,6 +518,33 @@ dec_rate_72              72x240, 64x4 slices at 10 bpp, memory loaded with    I 
 dec_rate_72_1080         the same on a 72x1080 frame                          I 3.3
 dec_rate_1912            the same on 1920x240 with 1912x2 slices beside an    I 3.3
                          8-pixel slice
+dec_rate_200             the same on 200x600 with 64x6 slices (three and an   I 3.3, L1
+                         8-pixel slice), QP_INIT 6, wave of fx 0.25, fy 0.28
+                         and offset 110
+dec_rate_248             the same on 248x480 with 120x4 slices (two and an    I 3.3, L1
+                         8-pixel slice), QP_INIT 6, wave of fx 0.35, fy 0.07
+                         and offset 14
+dec_rate_spr17           the same on 1904x64 with 17 slices of 112x16 at      I 3.3, L3
+                         QP_INIT 0, wave of fx 1.3, fy 1.1 and offset 3
+dec_rate_dense_start     the same on 632x286 with 104x22 slices at 8 bpp,     I 3.3, L6
+                         QP_INIT 1, wave of fx 1.585, fy 2.728 and offset 66
+                         and base 0x3fbb2a30 (a known issue)
+dec_rate_sweep_1 to      random legal frames decoded as in dec_rate, each     I 3.3
+dec_rate_sweep_3         until 400,000 beats have run. Half lie near the
+                         frames with a one-block last slice (10 bpp, 3 to 5
+                         slices of 64 to 200 pixels and a last slice of 1 to
+                         7 blocks, the smallest slice heights, low waves,
+                         QP_INIT 4 to 8, 24 slice rows or more). The rest
+                         take 2 to 30 slices per row, mostly with a last
+                         slice of 1 to 7 blocks, every rate, QP_INIT over
+                         its range, low and high-frequency waves and noise.
+                         Each frame's configuration and rate are printed
+dec_rate_spr30           the same on 1864-pixel frames of 30 slices per row,  I 3.3
+                         the last 8 pixels wide, at every rate
+dec_rate_spr2            the same on a wide slice beside an 8-pixel slice     I 3.3
+                         with 2-line slices (1912, 992 and 168 pixels)
+dec_rate_spr45           the same on 4 and 5 slices per row with a last       I 3.3
+                         slice of 2 or 7 blocks
 odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
                          in a read line of one beat, in rows of two and
                          three slices and beside an 8-pixel slice,
@@ -558,14 +588,16 @@ one-slice partial update in mid-frame           partial, no10_partial,
 ==============================================  ===============================
 
 A test that fails for a known reason is listed in ``dv/known_issues.txt``
-with the one expectation it excuses and the reason. The test runner passes
-the expectation to that test alone in ``SCH_TB_KNOWN_ISSUE``, which only
-the top-level testbench reads, so a listed unit test cannot be excused. The
-harness then prints a failure whose text is the expectation, alone or followed by its
+once for every expectation it excuses, each with its reason. The test runner
+passes the expectations to that test alone in ``SCH_TB_KNOWN_ISSUE``, one a
+line, which only the top-level testbench and the parser's unit testbench read,
+so a listed test of another unit cannot be excused. The harness then prints a
+failure whose text is one of the expectations, alone or followed by its
 measured value in parentheses, on a line starting with KNOWN and does not
-count it as an error. Every other failure, including a failed assertion, which
-makes the simulator exit non-zero, still fails the test. The runner judges
-each test as given in the following table.
+count it as an error.
+Every other failure, including a failed assertion, which makes the simulator
+exit non-zero, still fails the test. The runner judges each test as given in
+the following table.
 
 ===========================================  =====================  ==========
 Outcome of the run                           Listed test            Other test
@@ -573,16 +605,28 @@ Outcome of the run                           Listed test            Other test
 exit 0, PASS line, no FAIL or KNOWN line     passed, to be removed  passed
                                              from the list
 exit 0, PASS line, no FAIL line, KNOWN       failed as listed       failed
-lines of the listed expectation alone
+lines of the listed expectations alone
 any other, a time-out included               failed                 failed
 ===========================================  =====================  ==========
 
-A test that failed as listed does not fail ``make test``. On the current
-design the listed tests are ``throughput_1912_co`` and its random-start
-variant, and they excuse only ``encoder sustains four pixels per clock``. The
-encoder holds its input for 9,774 clocks of that frame (Design Review Record,
-section 6, finding W1), and every slice, pixel and assertion of the frame is
-judged as in any other test.
+A test that failed as listed does not fail ``make test``. The listed tests
+of the current design are given in the following table. Every slice, pixel,
+block and assertion of their frames is judged as in any other test.
+
+==============================  ==================================================
+Test                            Expectations excused
+==============================  ==================================================
+``throughput_1912_co`` and its  ``encoder sustains four pixels per clock``, the
+random-start variant            encoder holds its input for 9,774 clocks of that
+                                frame (Design Review Record, section 6, W1)
+``dec_rate_dense_start`` and    the decoder output rate of a frame whose first
+its random-start variant, and   slice row costs nearly the cost cap (Design
+frame 5 of                      Review Record, section 9, L6)
+``dec_rate_sweep_1_rs``
+``sweep_gap_spr2_w1_10``        the block stream stall and the parse and output
+(parser unit test)              times with read data 120 clocks late (Design
+                                Review Record, section 9, L7)
+==============================  ==================================================
 
 A throughput test measures the clocks from the first to the last beat of a
 full frame in each direction, with no input gaps, no blanking and memory
@@ -792,9 +836,7 @@ State                  Meaning
 ``no-build``           The copy did not build
 =====================  ======================================================
 
-A unit joins the run once every row of it is killed, proved or waived. The
-parser's rate control (``sch_dec_parse_rate``) stays out, because M044 has
-neither been killed nor proved (section 5.3).
+A unit joins the run once every row of it is killed, proved or waived.
 
 5.2 Rows run by id
 ------------------
@@ -807,6 +849,16 @@ row each for four units of the run that had a single row
 M060 first survived their tests (``mux_context`` and ``fm_agent_random_1``),
 and the tests named below were written for them.
 
+M064 to M069 were drawn with seed 7319 from the read fetch
+(``sch_dec_parse_fetch``) and the lookahead buffer (``sch_dec_parse_buffer``).
+A draw of two control and two datapath lines across both files took all four
+from the fetch, so one line of each class was then drawn from the buffer
+alone. M064 first survived ``dec_parse_sparse`` and every other
+``dec_parse_*`` test, and ``dec_parse_row_end_hold`` was written for it. The
+rows of the parser (M027 to M030, M043, M044, M055, M056 and M064 to M069)
+were then run together by ``make mutants`` with the six parser units as
+``MUTANT_UNITS``, and the states below are those of that run.
+
 =====  ===========================  ============================  ==========
 Row    Unit                         Test                          State
 =====  ===========================  ============================  ==========
@@ -818,6 +870,12 @@ M057   ``sch_regs_apb``             ``regs_default``              killed
 M058   ``sch_dec_recon``            ``dec_recon_small``           killed
 M059   ``sch_fm_agent_burst``       ``fm_agent_random_1``         killed
 M060   ``sch_fm_agent_wr``          ``fm_agent_wr_frame_end``     killed
+M064   ``sch_dec_parse_fetch``      ``dec_parse_row_end_hold``    killed
+M065   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
+M066   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
+M067   ``sch_dec_parse_fetch``      ``dec_parse_sparse``          killed
+M068   ``sch_dec_parse_buffer``     ``dec_parse_small``           killed
+M069   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
 =====  ===========================  ============================  ==========
 
 ``mux_context_blocks`` and ``mux_context_short`` drive ``sch_mux_context``
@@ -847,6 +905,18 @@ half leave it out. Only the frames without the row mark kill M060, which
 then takes the burst count of the clock before the frame mark and ends the
 frame one response early. With the row mark in every frame the mutant meets
 every frame-end check (seeds 1 to 3, 400 frames each).
+
+``dec_parse_row_end_hold`` runs two frames of 200x12 pixels in four slice
+columns and two slice rows. The frame memory holds the last ``RdRowEnd`` of
+each frame in the command port until 32 clocks after the frame done, which
+the port allows, since it sets no limit on the wait of a command. The parser
+must start a frame only with an empty fetch (design description, section 6),
+and the testbench checks at every frame start, in every test, that no read
+command waits and no read beat is due. M064 lets the fetch report idle once
+its last row has ended, so the next frame starts while the row end still
+waits, and the check fails. In the other ``dec_parse_*`` tests the memory
+takes the row end long before the frame done, and the mutant meets every
+check. The top-level tests were not run on M064.
 
 5.3 Row M044
 ------------

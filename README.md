@@ -91,10 +91,10 @@ because it is far past 40,000 cells. It takes all fourteen units (design
 description, section 12.1), each through a top of its own in `syn/pnr/`
 that brings its interface ports out flat, and proves each routed netlist
 equal to its RTL in two steps, through the unit's synthesized netlist.
-`make pnr-gls` runs unit tests of `sch_regs` and `sch_dec_out` on their
-routed netlists, and one top-level scenario and a reset from unknown state
-on the netlist of `make synth` (section 12.3). The tools behind each step
-and their versions are listed in `tools/README.rst`.
+`make pnr-gls` runs unit tests of `sch_regs`, `sch_dec_parse` and
+`sch_dec_out` on their routed netlists, and one top-level scenario and a
+reset from unknown state on the netlist of `make synth` (section 12.3). The
+tools behind each step and their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -118,14 +118,18 @@ frame.
 | Encoder and decoder, 64x1080, one slice column at 8 and 10 bpp | 4 pixels per clock | 4.000 each | `test` (`tb_throughput_narrow`) |
 | Decoder from memory, 72x240 and 72x1080, 64x4 slices, 10 bpp, wave image | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_72`, `tb_dec_rate_72_1080`) |
 | Decoder from memory, 1920x240, 1912x2 slices beside an 8-pixel slice, 10 bpp, wave image | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_1912`) |
+| Decoder from memory, 200x600 with three 64x6 slices and 248x480 with two 120x4 slices, each beside an 8-pixel slice, 10 bpp, QP_INIT 6, wave images | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_200`, `tb_dec_rate_248`) |
+| Decoder from memory, 1904x64, 17 slices of 112x16, 10 bpp, QP_INIT 0, fine wave | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_spr17`) |
+| Decoder from memory, random frames of 2 to 30 slices per row at every rate, and frames of 2, 4, 5 and 30 slices per row with short last slices | 4 pixels per clock | 4.000 on every frame but one, no output gap | `test` (`tb_dec_rate_sweep_1` to `_3`, `tb_dec_rate_spr30`, `tb_dec_rate_spr2`, `tb_dec_rate_spr45`) |
+| Decoder from memory, 632x286, 104x22 slices, 8 bpp, QP_INIT 1, fine wave (also frame 5 of `tb_dec_rate_sweep_1_rs`) | 4 pixels per clock | 3.994 (missed, see known issues) | `test` (`tb_dec_rate_dense_start`, known issue) |
 | Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
-| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 99,623 (before the storage cuts 126,566) | `synth` |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.01 ns (996,628 cells, 99,623 registers, 17.28 mm² with 25 SRAM macros) | `synth` |
+| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 101,386 (before the storage cuts 126,566) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.08 ns (1,003,469 cells, 101,386 registers, 17.84 mm² with 25 SRAM macros) | `synth` |
 | Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen inside each unit; paths between units not timed by any layout (see known issues) | `pnr` (one `pnr-<unit>` run each) |
-| Gate-level runs, zero delay | pass | unit tests on routed netlists 6 of 6 (`sch_regs`, `sch_dec_out`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
+| Gate-level runs, zero delay | pass | unit tests on routed netlists 11 of 11 (`sch_regs`, `sch_dec_out`, `sch_dec_parse`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 53 rows of the 27 units in the run (51 killed, 2 proved equivalent); of the 63 rows in all, 51 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
+| Mutants killed | every row, at most 2 waived | all 59 rows of the 29 units in the run (57 killed, 2 proved equivalent), the 14 rows of the six parser units from a run of those units alone; of the 69 rows in all, 57 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
@@ -137,11 +141,10 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-Two tests fail as known issues, listed in `dv/known_issues.txt` with the one
-expectation that each excuses (`encoder sustains four pixels per clock`). Any
-other failure of a listed test, such as a slice or pixel that differs from
-the model, a failed assertion or a watchdog stop, fails `make test` (test
-plan, section 2).
+Six tests fail as known issues, listed in `dv/known_issues.txt` with the
+expectations that each excuses. Any other failure of a listed test, such as
+a slice or pixel that differs from the model, a failed assertion or a
+watchdog stop, fails `make test` (test plan, section 2).
 
 * The encoder misses four pixels per clock on a frame of 1912-pixel slices
   beside an 8-pixel slice at 10 bpp when Co is full-range noise in two runs
@@ -154,6 +157,21 @@ plan, section 2).
   frame. A third window bank reached 4.000 in a trial but costs about 4,100
   flops and was not taken into this release (Design Review Record, section
   6, finding W1).
+* The decoder output misses one beat per clock on a frame whose first slice
+  row costs nearly the cost cap (`tb_dec_rate_dense_start` and its
+  random-start variant, and frame 5 of `tb_dec_rate_sweep_1_rs`: 632x286
+  with 104x22 slices, 8 bpp, QP_INIT 1, a fine wave). At frame start the
+  fetch reads the first slice of every column in turn, and block row 1 of
+  column 5 lands about 220 clocks after the parser asks for it, after the
+  output has started (3.99443 pixels per clock, every pixel as the model
+  decodes it). The lookahead holds every line that has landed, so the fetch
+  order and the memory bandwidth bound this frame.
+* The fetch reads one slice ahead of its consumer, which covers read data
+  that comes up to about 60 clocks late in a 72x96 frame of 64x4 slices,
+  whose slice rows parse in 72 clocks. With read data 120 clocks late and
+  random gaps, every second fresh slice of column 0 waits about 60 clocks
+  (parser unit test `sweep_gap_spr2_w1_10`). The throughput target assumes
+  memory answering in 40 cycles.
 * M051 (the mux context bank choice) and M060 (the agent's frame end) are
   killed only by unit tests whose stimulus the parent unit never sends
   (segments shorter than a block, a frame mark right after a burst), so they
@@ -176,7 +194,7 @@ plan, section 2).
   functions, so the coverage figures count about 1,060 line points and
   overstate how much of the logic ran.
 * Timing is the synthesis estimate for the whole design. The flat run meets
-  12.5 ns by 0.01 ns and the run that keeps every unit apart by 0.23 ns, and
+  12.5 ns by 0.08 ns and the run that keeps every unit apart by 0.04 ns, and
   runs of nearly the same RTL have given between +0.01 and +0.25 ns, so the
   margin is thin. The layouts are of single units (design description,
   section 12.1). Their minimum input delay of 0.18 ns is the earliest
@@ -192,7 +210,7 @@ plan, section 2).
   load, drive or input transition, so the wire and the load between units
   are timed in neither layout. The only figure for these paths is the
   synthesis estimate of the whole design (`make synth`), which meets 12.5 ns
-  by 0.01 ns over all its paths.
+  by 0.08 ns over all its paths.
 * The gate-level runs of the whole design use the netlist of synthesis, not
   of a layout, run with zero delay, cover the default build and one small
   frame, and cannot run the block checks or the bound checkers, because
