@@ -12,6 +12,10 @@ DEC_PARSE_SINGLE := FRAME_W=256 FRAME_H=8 SLICE_W=256 SLICE_H=2 BPP=8 QP_INIT=1
 DEC_PARSE_TALL   := FRAME_W=136 FRAME_H=24 SLICE_W=128 SLICE_H=12 BPP=8 QP_INIT=3
 DEC_PARSE_DEEP   := FRAME_W=1920 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=5
 DEC_PARSE_LONG   := FRAME_W=1920 FRAME_H=32 SLICE_W=1920 SLICE_H=16 BPP=8 QP_INIT=4
+# Slices of more lines than their window holds past the coded part, so that
+# the fetch leaves a slice's tail unread
+DEC_PARSE_SPARSE        := FRAME_W=1920 FRAME_H=64 SLICE_W=64 SLICE_H=32 BPP=10 DEPTH10=1 QP_INIT=5
+DEC_PARSE_SPARSE_SINGLE := FRAME_W=1920 FRAME_H=64 SLICE_W=1920 SLICE_H=32 BPP=8 QP_INIT=4
 DEC_PARSE_SLIVER := FRAME_W=264 FRAME_H=48 SLICE_W=64 SLICE_H=24 BPP=6 QP_INIT=2
 DEC_PARSE_COLUMN := FRAME_W=64 FRAME_H=64 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=0
 DEC_PARSE_EDGE   := FRAME_W=200 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=8 QP_INIT=2
@@ -46,8 +50,8 @@ TEST_dec_parse_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_
 TEST_dec_parse_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,12,$(DEC_PARSE_SMALL) SCH_HAS_BP=0)
 TEST_dec_parse_no10         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,13,$(DEC_PARSE_SMALL) SCH_HAS_10BIT=0)
 TEST_dec_parse_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,14,$(DEC_PARSE_NARROW),sch_dec_parse)
-TEST_dec_parse_sparse        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,16,$(DEC_PARSE_DEEP) SPARSE=1)
-TEST_dec_parse_sparse_single = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,17,$(DEC_PARSE_LONG) SPARSE=1)
+TEST_dec_parse_sparse        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,16,$(DEC_PARSE_SPARSE) SPARSE=1)
+TEST_dec_parse_sparse_single = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,17,$(DEC_PARSE_SPARSE_SINGLE) SPARSE=1)
 TEST_dec_parse_deep_rate     = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,18,$(DEC_PARSE_DEEP) THROUGHPUT=1 FRAMES=1)
 TEST_dec_parse_verilator    = $(call verilator_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,15,$(DEC_PARSE_NARROW) MID_RESET=1,dec_parse)
 TEST_dec_parse_rc_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,21,$(DEC_PARSE_TALL) RATE_COVER=1)
