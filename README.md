@@ -127,9 +127,9 @@ frame.
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.08 ns (1,003,469 cells, 101,386 registers, 17.84 mm² with 25 SRAM macros) | `synth` |
 | Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen inside each unit; paths between units not timed by any layout (see known issues) | `pnr` (one `pnr-<unit>` run each) |
 | Gate-level runs, zero delay | pass | unit tests on routed netlists 11 of 11 (`sch_regs`, `sch_dec_out`, `sch_dec_parse`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
-| Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.8 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.7 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 59 rows of the 29 units in the run (57 killed, 2 proved equivalent), the 14 rows of the six parser units from a run of those units alone; of the 69 rows in all, 57 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
+| Mutants killed | every row, at most 2 waived | all 59 rows of the 29 units in the run (57 killed, 2 proved equivalent); of the 69 rows in all, 57 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
