@@ -47,14 +47,17 @@ and tool mains.
 1.2 Frame memory
 ----------------
 
-The frame memory is a sparse byte array behind an AXI4 slave. A page is
-filled with a pattern derived from its address when it is first touched, so a
-byte that the design should have written but did not matches the model only
-by a 1 in 256 chance. The slave answers every burst 40 clocks after its last write
+The frame memory is a sparse byte array behind an AXI4 slave. A page is filled
+with a pattern derived from its address when it is first touched, so a byte
+that the design should have written but did not matches the model only by a 1
+in 256 chance. The slave answers every burst 40 clocks after its last write
 beat or after its read address. Random extra latency per channel, ready gaps
-on AW, W and AR, and valid gaps on B and R can be switched on. Write data is
-stored byte by byte as ``WSTRB`` enables it, also when the response carries
-an error.
+on AW, W and AR, and valid gaps on B and R can be switched on. Read data can
+be paced as well, so that R offers beats only in runs of a mean length with
+pauses of another mean length between them. Each run and pause lasts from half
+to one and a half times its mean, and a beat offered at the end of a run stays
+valid through the pause. Write data is stored byte by byte as ``WSTRB``
+enables it, also when the response carries an error.
 
 Errors are injected in two ways. A queue of responses is applied to the next
 write bursts in order (SLVERR or DECERR). A poisoned 16-byte address returns
@@ -292,16 +295,18 @@ Known payload            no address, control, strobe or stream bit is unknown
                          while its valid is high (write data is not judged)
 =======================  ======================================================
 
-Quiet in reset samples the outputs just before each rising edge, where a
-sink takes them, and at each falling edge. An output that still shows its
-value from before the reset in the first clock with ``rst_n`` low therefore
-fails it. A one-clock reset ends at the edge that samples ``rst_n`` low, and
-the disable condition of a property sees ``rst_n`` high again at that edge.
-Valid held therefore starts only at an edge that samples ``rst_n`` high, so it
-never compares the reset state with the state from before the reset. The
-watchdog ends a test after 3,000,000 clocks, or after the limit of a
-throughput test, and names what the test was waiting for. Every wait on a
-register has its own limit as well.
+Quiet in reset samples the outputs just before each rising edge, where a sink
+takes them, and at each falling edge. An output that still shows its value
+from before the reset in the first clock with ``rst_n`` low therefore fails
+it. A one-clock reset ends at the edge that samples ``rst_n`` low, and the
+disable condition of a property sees ``rst_n`` high again at that edge. Valid
+held therefore starts only at an edge that samples ``rst_n`` high, so it never
+compares the reset state with the state from before the reset. The watchdog
+ends a test after 3,000,000 clocks, or after the limit of a throughput test,
+and names what the test was waiting for. The back-to-back tests of paced read
+data give every frame a limit of its own for its start and its completion. A
+frame that misses it fails the test, and the block is reset so that the next
+case still runs. Every wait on a register has its own limit as well.
 
 1.8 Runs
 --------
@@ -545,6 +550,29 @@ dec_rate_spr2            the same on a wide slice beside an 8-pixel slice     I 
                          with 2-line slices (1912, 992 and 168 pixels)
 dec_rate_spr45           the same on 4 and 5 slices per row with a last       I 3.3
                          slice of 2 or 7 blocks
+dec_back_to_back_paced   memory loaded with the model's coding of an image    I 3.3
+                         and committed, read data from 20 clocks after its
+                         address in runs of about 2 clocks with pauses of
+                         about 23 (section 1.2), and four frames decoded
+                         with DEC_EN held. The frames are 384x36 in 224x12
+                         slices at 10 bpp, QP_INIT 6 and base 0x10000000, of
+                         ``bars10`` and ``glyphs10`` with the panel always
+                         ready, then 312x10 in 304x10 slices at QP_INIT 9,
+                         of ``ramps10`` and ``gradients10`` with runs of
+                         about 4 clocks and pauses of about 29 and the panel
+                         ready in bursts (line blanking of 24 clocks, 40 %
+                         gaps). Each frame's pixels, DEC_DONE and DEC_FRAMES
+                         are checked as it completes, a frame that does not
+                         start or complete within its limit is named, and
+                         the decoder's reads must end after DEC_BUSY clears
+dec_paced_random_1,      16 random frames each, of one to three slice rows    I 3.3
+dec_paced_random_2       of two to four slices of up to 320 pixels, every
+                         rate, random QP_INIT and base, read latency 20 to
+                         40, runs of 1 to 6 clocks with pauses of 10 to 40,
+                         random output blanking and gaps, and every second
+                         frame of an image of few bits a block. Each frame
+                         is decoded three times back to back with the checks
+                         of dec_back_to_back_paced
 odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
                          in a read line of one beat, in rows of two and
                          three slices and beside an 8-pixel slice,

@@ -82,6 +82,12 @@ struct Slave {
   int extra_read = 0;
   int ready_gap = 0;
   int valid_gap = 0;
+  int pace_on = 0;  // mean clocks of a run that may offer read data, 0 for none
+  int pace_off = 0;
+
+  // read pacing
+  bool pace_offering = false;
+  int pace_left = 0;
 
   // channels
   std::deque<Burst> writes;     // address taken, data open
@@ -133,6 +139,25 @@ Slave& slave() {
 }
 
 uint64_t cycle_count = 0;
+
+// A run of RVALID offers or pauses lasts from half to one and a half times
+// its mean, drawn afresh at each change.
+int pace_length(int mean) {
+  const int spread = mean / 2;
+  return mean - spread + rng().below(2 * spread + 1);
+}
+
+// Steps the read pacing by one clock and returns whether a new beat may be
+// offered. A beat already offered stays through a pause, as AXI requires.
+bool pace_read(Slave& s) {
+  if (s.pace_on <= 0) return true;
+  if (s.pace_left <= 0) {
+    s.pace_offering = !s.pace_offering;
+    s.pace_left = pace_length(s.pace_offering ? s.pace_on : std::max(1, s.pace_off));
+  }
+  --s.pace_left;
+  return s.pace_offering;
+}
 
 bool in_spans(const std::vector<Span>& spans, uint32_t address, uint32_t bytes) {
   for (const Span& span : spans)
@@ -377,6 +402,8 @@ void reset_axi() {
   s.aw_ready = s.w_ready = s.b_valid = s.ar_ready = s.r_valid = s.r_last = false;
   s.last_response = s.last_read = 0;
   s.first_aw = s.first_ar = -1;
+  s.pace_offering = false;
+  s.pace_left = 0;
   row_monitor().on = false;
 }
 
@@ -530,7 +557,8 @@ extern "C" void tb_axi_tick(svBit reset, svBit aw_valid, int aw_id, int aw_addre
       s.b_valid = true;
       s.b_response = s.responses.front().response;
     }
-    if (!s.r_valid && !s.reads.empty() && s.reads.front().ready <= now + 1 &&
+    const bool may_offer = pace_read(s);
+    if (!s.r_valid && may_offer && !s.reads.empty() && s.reads.front().ready <= now + 1 &&
         !rng().percent(s.valid_gap)) {
       const Burst& burst = s.reads.front();
       read_beat_data(burst.address + uint32_t(burst.beat) * kBeatBytes, s.r_data, s.r_response);
@@ -564,6 +592,16 @@ extern "C" void tb_axi_timing(int latency, int extra_write, int extra_read, int 
   s.extra_read = extra_read;
   s.ready_gap = ready_gap;
   s.valid_gap = valid_gap;
+}
+
+// Offers read data in runs of about on clocks with pauses of about off
+// clocks between them. On 0 offers it whenever it is due.
+extern "C" void tb_axi_read_pacing(int on, int off) {
+  Slave& s = slave();
+  s.pace_on = std::max(0, on);
+  s.pace_off = std::max(0, off);
+  s.pace_offering = false;
+  s.pace_left = 0;
 }
 
 // The next count write responses carry response (2 SLVERR, 3 DECERR).

@@ -169,6 +169,10 @@ package sch_tb_dpi_pkg;
     input int ready_gap,
     input int valid_gap
   );
+  import "DPI-C" function void tb_axi_read_pacing(
+    input int on,
+    input int off
+  );
   import "DPI-C" function void tb_axi_write_errors(
     input int amount,
     input int response
@@ -207,6 +211,7 @@ package sch_tb_dpi_pkg;
   // ---------------------------------------------------------------------------
   localparam int StatAw = 0;
   localparam int StatAr = 1;
+  localparam int StatReadBeats = 3;
   localparam int StatWriteErrors = 4;
   localparam int StatReadErrors = 5;
   localparam int StatMostWrites = 6;
@@ -214,6 +219,8 @@ package sch_tb_dpi_pkg;
   localparam int StatWritesOpen = 8;
   localparam int StatReadsOpen = 9;
   localparam int StatErrorsQueued = 10;
+
+  localparam int CheckOutputFrames = 2;
 
   localparam int FaultNone = 0;
   localparam int FaultBeforeSof = 1;

@@ -2233,6 +2233,277 @@ task automatic test_dec_rate_dense_start();
 endtask
 
 // =============================================================================
+// Back-to-back decoding with paced read data
+// =============================================================================
+
+// Clocks that one frame may take to start or to complete: four times its
+// slice regions read at the paced share of the clocks with the latency on
+// every beat, and its output at half rate with the line blanking.
+function automatic int paced_frame_limit(tb_cfg_t cfg, int latency, int on, int off,
+                                         int line_blank);
+  int read_beats;
+  read_beats = tb_cfg_slices() * tb_cfg_slice_bytes() / 16;
+  return 4 * (read_beats * (on + off + latency) / on + cfg.frame_w * cfg.frame_h / 2 +
+              cfg.frame_h * line_blank) + 20_000;
+endfunction
+
+localparam int ReadQuietClocks = 200;
+
+// Decodes frames back to back with DEC_EN held until the last one starts.
+// Each frame is checked as it completes: its pixels against the model,
+// DEC_DONE raised (and cleared for the next frame) and DEC_FRAMES. A frame
+// that does not start (no SOF on m_axis) or does not complete within limit
+// clocks fails the test with its number. The block is then reset, so the
+// next case still runs.
+task automatic decode_back_to_back(input string label, input int frames, input int limit,
+                                   input int flags, output bit stopped);
+  logic  [31:0] status;
+  string        step;
+  int           start;
+  int           matched;
+  int           deadline;
+  int           reads;
+  int           beats;
+  int           quiet;
+  int           open;
+  int           first;
+  int           last;
+  int           count;
+  bit           reached;
+  stopped = 1'b0;
+  clear_irq((32'h1 << IrqDecDone) | (32'h1 << IrqParseOverrun) | (32'h1 << IrqBpUnsupported));
+  start = tb_panel_frames();
+  matched = tb_checks(CheckOutputFrames);
+  cycle_limit = cycle + 2 * frames * limit + 100_000;
+  set_ctrl(ctrl_value[CtrlEncEn], 1'b1, ctrl_value[CtrlPartial]);
+
+  for (int frame = 1; frame <= frames; frame++) begin
+    for (int phase = 0; phase < 2; phase++) begin
+      step        = phase == 0 ? "start" : "complete";
+      deadline    = cycle + limit;
+      reads       = tb_axi_stat(StatAr);
+      beats       = tb_axi_stat(StatReadBeats);
+      waiting_for = $sformatf("%s: frame %0d of %0d to %s", label, frame, frames, step);
+      forever begin
+        reached = tb_panel_frames() >= start + frame || (phase == 0 && tb_panel_busy() != 0);
+        if (reached || cycle >= deadline) break;
+        @(posedge clk);
+      end
+      if (!reached) begin
+        reads = tb_axi_stat(StatAr) - reads;
+        beats = tb_axi_stat(StatReadBeats) - beats;
+        open  = tb_axi_stat(StatReadsOpen);
+        tb_fail($sformatf(
+                "watchdog: %s: frame %0d of %0d did not %s within %0d cycles with DEC_EN set, %0d read bursts and %0d read beats in that time, %0d reads open",
+                label,
+                frame,
+                frames,
+                step,
+                limit,
+                reads,
+                beats,
+                open
+                ));
+        stopped = 1'b1;
+        restart();
+        waiting_for = "the test";
+        return;
+      end
+
+      // The last frame has started, so no further frame may start.
+      if (phase == 0 && frame == frames)
+        set_ctrl(ctrl_value[CtrlEncEn], 1'b0, ctrl_value[CtrlPartial]);
+    end
+
+    first = tb_dec_frame_cycle(0);
+    last  = tb_dec_frame_cycle(1);
+    tb_note($sformatf(
+            "%s: frame %0d of %0d output from cycle %0d to %0d", label, frame, frames, first, last
+            ));
+    read_irq(status);
+    expect_true($sformatf("%s: DEC_DONE is set after frame %0d of %0d", label, frame, frames),
+                status[IrqDecDone]);
+    clear_irq(32'h1 << IrqDecDone);
+    expect_register(RegDecFrames, start + frame - dec_base);
+  end
+
+  waiting_for = "the test";
+  wait_status_clear(StatusDecBusy, "DEC_BUSY to clear");
+
+  // Reads of a slice's tail can still be open after the last beat, so the
+  // memory stays as it is until every read has returned and no other
+  // follows for a while.
+  reads       = tb_axi_stat(StatAr);
+  beats       = tb_axi_stat(StatReadBeats);
+  quiet       = 0;
+  deadline    = cycle + limit;
+  waiting_for = $sformatf("%s: the reads of the last frame to end", label);
+  while (quiet < ReadQuietClocks && cycle < deadline) begin
+    @(posedge clk);
+    quiet = tb_axi_stat(StatReadsOpen) == 0 && tb_axi_stat(StatAr) == reads ? quiet + 1 : 0;
+    reads = tb_axi_stat(StatAr);
+  end
+  expect_true($sformatf("%s: the decoder's reads end within %0d cycles", label, limit),
+              quiet >= ReadQuietClocks);
+  beats = tb_axi_stat(StatReadBeats) - beats;
+  tb_note($sformatf("%s: %0d read beats after DEC_BUSY cleared", label, beats));
+  waiting_for = "the test";
+
+  count = tb_panel_frames() - start;
+  expect_true($sformatf("%s: decoder output %0d frames, expected %0d", label, count, frames),
+              count == frames);
+  count = tb_checks(CheckOutputFrames) - matched;
+  expect_true($sformatf("%s: %0d of %0d frames match the model", label, count, frames),
+              count == frames);
+  read_irq(status);
+  expect_true($sformatf("PARSE_OVERRUN is %0d, model %0d", status[IrqParseOverrun], flags & 1),
+              status[IrqParseOverrun] == flags[0]);
+  expect_true($sformatf("BP_UNSUPPORTED is %0d, model %0d", status[IrqBpUnsupported], flags >> 1 & 1
+              ), status[IrqBpUnsupported] == flags[1]);
+  if (RecMonitors)
+    expect_true(
+        $sformatf(
+        "decoder reconstructed %0d frames, output %0d", tb_dec_rec_frames(), tb_panel_frames()),
+        tb_dec_rec_frames() == tb_panel_frames());
+endtask
+
+// Memory holds the model's coding of image in the committed format cfg, read
+// data comes latency clocks after its address in runs of about on clocks
+// with pauses of about off clocks, and frames are decoded back to back.
+task automatic paced_case(input string label, input tb_cfg_t cfg, input string image,
+                          input int latency, input int on, input int off, input int line_blank,
+                          input int frames, output bit stopped);
+  int modes;
+  int flags;
+  int limit;
+  tb_axi_timing(latency, 0, 0, 0, 0);
+  tb_axi_read_pacing(on, off);
+  configure(cfg);
+  commit();
+  modes = tb_mem_load(image, int'($urandom()), MaskAll);
+  flags = tb_dec_expect(1);
+  limit = paced_frame_limit(cfg, latency, on, off, line_blank);
+  tb_note($sformatf(
+          "%s: %0dx%0d, slices %0dx%0d, %0d bpp, QP_INIT %0d, base 0x%08h, %s (modes 0x%02h), read latency %0d, runs of %0d on and %0d off, %0d clocks a frame at most",
+          label,
+          cfg.frame_w,
+          cfg.frame_h,
+          cfg.slice_w,
+          cfg.slice_h,
+          cfg.bpp,
+          cfg.qp_init,
+          cfg.fm_base,
+          image,
+          modes,
+          latency,
+          on,
+          off,
+          limit
+          ));
+  decode_back_to_back(label, frames, limit, flags, stopped);
+  tb_axi_read_pacing(0, 0);
+endtask
+
+// The two reported cases: 384x36 in slices of 224x12 with read data in runs
+// of about 2 clocks every 25 and the panel always ready, and 312x10 in
+// slices of 304x10 with runs of about 4 clocks every 33 and the panel ready
+// in bursts. Images of few bits a block leave the decoder's output ahead of
+// its fetch, which then still reads slice tails after the frame's last beat.
+task automatic test_dec_back_to_back_paced();
+  tb_cfg_t cfg;
+  bit      stopped;
+  cfg = cfg_make(384, 36, 224, 12, 1, 10, 32'h1000_0000);
+  cfg.qp_init = 6;
+  tb_panel_timing(0, 0, 0);
+  paced_case("384x36 bars10", cfg, "ppm:bars10", 20, 2, 23, 0, 4, stopped);
+  paced_case("384x36 glyphs10", cfg, "ppm:glyphs10", 20, 2, 23, 0, 4, stopped);
+
+  cfg = cfg_make(312, 10, 304, 10, 1, 10, 32'h1000_0000);
+  cfg.qp_init = 9;
+  tb_panel_timing(24, 40, 40);
+  paced_case("312x10 ramps10", cfg, "ppm:ramps10", 20, 4, 29, 24, 4, stopped);
+  paced_case("312x10 gradients10", cfg, "ppm:gradients10", 20, 4, 29, 24, 4, stopped);
+endtask
+
+localparam int PacedRounds = 16;
+
+// Random frames of one to three slice rows of two to four slices, at every
+// rate, each decoded three times back to back from paced read data. Every
+// second round takes an image of few bits a block, whose slice tails are
+// still read after the frame's last beat.
+task automatic test_dec_paced_random();
+  string   images     [$];
+  string   images10   [$];
+  string   sparse     [$];
+  string   sparse10   [$];
+  string   list       [$];
+  string   image;
+  string   label;
+  tb_cfg_t cfg;
+  int      bpp;
+  int      spr;
+  int      latency;
+  int      on;
+  int      off;
+  int      line_blank;
+  int      pick;
+  int      stopped;
+  bit      stop;
+  images = '{
+      "ppm:testsrc",
+      "ppm:drawtext",
+      "ppm:lines",
+      "ppm:glyphs",
+      "ppm:twocolour",
+      "noise",
+      "mixed",
+      "twoblocks",
+      "ppm:cellauto",
+      "ppm:life",
+      "ppm:colorchart",
+      "ppm:steps"
+  };
+  images10 = '{"ppm:ramps10", "ppm:glyphs10", "ppm:bars10", "ppm:zoneplate10", "noise", "extremes"};
+  sparse = '{"ppm:twocolour", "ppm:glyphs", "twoblocks", "flatblocks"};
+  sparse10 = '{"ppm:bars10", "ppm:glyphs10", "twoblocks", "flatblocks"};
+  stopped = 0;
+  for (int round = 0; round < PacedRounds; round++) begin
+    case ($urandom_range(
+        SCH_HAS_10BIT != 0 ? 2 : 1
+    ))
+      0: bpp = 6;
+      1: bpp = 8;
+      default: bpp = 10;
+    endcase
+    cfg = cfg_reset();
+    cfg.depth10 = bpp == 10;
+    cfg.bpp = bpp;
+    spr = int'($urandom_range(2, 4));
+    cfg.slice_w = 8 * int'($urandom_range(8, 40));
+    cfg.frame_w = (spr - 1) * cfg.slice_w + 8 * int'($urandom_range(1, cfg.slice_w / 8));
+    cfg.slice_h = min_slice_h(cfg.slice_w, bpp) + 2 * int'($urandom_range(3));
+    cfg.frame_h = cfg.slice_h * int'($urandom_range(1, 3));
+    cfg.qp_init = int'($urandom_range(qp_max(cfg)));
+    cfg.fm_base = $urandom() & 32'hFFFF_FFF0;
+    latency = int'($urandom_range(20, 40));
+    on = int'($urandom_range(1, 6));
+    off = int'($urandom_range(10, 40));
+    line_blank = int'($urandom_range(8));
+    tb_panel_timing(line_blank, int'($urandom_range(40)), $urandom_range(1) != 0 ? 0 : 25);
+    if (round % 2 == 0 && cfg.depth10) list = images10;
+    else if (round % 2 == 0) list = images;
+    else if (cfg.depth10) list = sparse10;
+    else list = sparse;
+    pick  = int'($urandom_range(list.size() - 1));
+    image = list[pick];
+    label = $sformatf("round %0d", round + 1);
+    paced_case(label, cfg, image, latency, on, off, line_blank, 3, stop);
+    stopped += stop;
+  end
+  tb_note($sformatf("the decoder stopped in %0d of %0d rounds", stopped, PacedRounds));
+endtask
+
+// =============================================================================
 // Builds without 10-bit samples
 // =============================================================================
 
@@ -2494,6 +2765,8 @@ task automatic run_test();
     "dec_rate_spr45": test_dec_rate_spr45();
     "dec_rate_spr17": test_dec_rate_spr17();
     "dec_rate_dense_start": test_dec_rate_dense_start();
+    "dec_back_to_back_paced": test_dec_back_to_back_paced();
+    "dec_paced_random": test_dec_paced_random();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

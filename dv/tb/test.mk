@@ -122,6 +122,11 @@ $(eval $(call tb_test,dec_rate_spr45,dec_rate_spr45,default,177))
 $(eval $(call tb_test,dec_rate_spr17,dec_rate_spr17,default,178))
 $(eval $(call tb_test,dec_rate_dense_start,dec_rate_dense_start,default,179))
 
+# Decoder back to back on read data in short runs with long pauses
+$(eval $(call tb_test,dec_back_to_back_paced,dec_back_to_back_paced,default,201))
+$(eval $(call tb_test,dec_paced_random_1,dec_paced_random,default,202))
+$(eval $(call tb_test,dec_paced_random_2,dec_paced_random,default,203))
+
 # Corner cases of the storage cuts
 $(eval $(call tb_test,throughput_1912_co,throughput_1912_co,default,144))
 $(eval $(call tb_test,throughput_narrow,throughput_narrow,default,145))
