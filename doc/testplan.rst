@@ -12,7 +12,7 @@ format. Frame memory, the panel and the pixel source are C++ models called
 every clock through DPI-C. The scenarios run in the simulator from unknown
 values and with ``sch_top`` started from a random two-state value, and one
 scenario is built and run in Verilator. The unit tests of the separate blocks
-are not part of this plan.
+are not part of this plan, except the parser unit tests listed in section 2.
 
 1 Testbench
 ===========
@@ -573,6 +573,32 @@ dec_paced_random_2       of two to four slices of up to 320 pixels, every
                          frame of an image of few bits a block. Each frame
                          is decoded three times back to back with the checks
                          of dec_back_to_back_paced
+dec_parse_paced_frames   parser unit test: 384x36 with 224x12 slices at 10    I 2.1, I 3.3
+                         bpp and QP_INIT 6, and 312x10 with 304x10 slices
+                         at 10 bpp and QP_INIT 9, 8 or 12 frames back to
+                         back of the model's tiles or the reference coder's
+                         blocks. Read data 20 clocks after the command in
+                         runs of about 2 clocks every 25 (4 every 33),
+                         behind an agent model that holds four commands and
+                         eight open bursts. Every block against the
+                         reference, each frame's start and done within a
+                         cycle limit that names the frame, every row end
+                         taken before the next frame start, and on the
+                         tiles at least one frame whose last block leaves
+                         with the agent's queue full
+dec_parse_paced_random   parser unit test: six frames of 1 to 3 slice rows    I 2.1, I 3.3
+                         of 2 to 4 slices of 150 beats or more, drawn at
+                         random once with their rate, QP_INIT, latency and
+                         runs of read data, 12 frames each of the model's
+                         tiles, checked as ``dec_parse_paced_frames``
+dec_parse_dense_start    parser unit test: the frame of                       I 3.3, L6
+                         ``dec_rate_dense_start`` and 1656x52 with 104x26
+                         slices, 936x26 with 80x26, 384x66 with 72x22 and
+                         480x72 with 136x24, at 10 bpp and QP_INIT 0 to 2,
+                         on waves whose first block rows cost nearly the
+                         cost cap. Read data 40 clocks after the command at
+                         one beat a clock, no block stream gap past the
+                         first block row and no output gap past line 0
 odd_line_end             72x6 slices at 6 bpp, whose regions of 21 beats end  F 2.2, D2
                          in a read line of one beat, in rows of two and
                          three slices and beside an 8-pixel slice,

@@ -41,6 +41,13 @@ module sch_dec_parse_tb #(
     parameter int REQUIRE_DRAW  = 0,
     // The memory takes the last RdRowEnd of a frame only after the frame done
     parameter bit ROW_END_HOLD  = 1'b0,
+    // Read data in runs of about PACE_ON clocks with valid and PACE_OFF
+    // clocks without, behind the agent's command queue and read limit, and
+    // one frame start past FRAMES
+    parameter int PACE_ON       = 0,
+    parameter int PACE_OFF      = 0,
+    // Fewest frames whose last block leaves with the agent's queue full
+    parameter int REQUIRE_FULL  = 0,
     parameter bit SCH_HAS_10BIT = 1'b1,
     parameter bit SCH_HAS_BP    = 1'b1
 );
@@ -79,7 +86,17 @@ module sch_dec_parse_tb #(
   localparam int Tail = (20 + 47) + 3 * (GroupMax + 47) + 47;
   localparam int FrameBlocks = (FRAME_W / 8) * (FRAME_H / 2);
   localparam int FrameBeats = FRAME_W * FRAME_H / 4;
-  localparam int CycleLimit = 200 * FrameBlocks * (FRAMES + 1) + 20000;
+  localparam bit Paced = PACE_ON > 0;
+  localparam int PacedBeats = Spr * Sr * SliceBeats;
+  localparam int FrameLimit = Paced ? 4 * PacedBeats * (PACE_ON + PACE_OFF) / PACE_ON
+      + 4 * FrameBeats + 20 * LATENCY + 20000 : 0;
+  localparam int CycleLimit = Paced ? FrameLimit * (FRAMES + 2)
+      : 200 * FrameBlocks * (FRAMES + 1) + 20000;
+
+  // Commands the agent holds (two-entry command FIFO and two address stages)
+  // and its limit of open read bursts
+  localparam int AgentQueue = 4;
+  localparam int AgentOpen = 8;
 
   function automatic int comp_bits(int comp);
     return comp == 0 ? N : N + 1;
@@ -206,6 +223,21 @@ module sch_dec_parse_tb #(
           "FAIL sch_dec_parse_tb: watchdog at cycle %0d: %0d started, %0d blocks, %0d beats, %0d reads",
           cycle, frames_started, blocks_seen, beats_seen, commands);
       $fatal(1, "watchdog");
+    end
+    if (Paced && rst_n === 1'b1) begin
+      if (decoder_busy && cycle - frame_start_cycle > FrameLimit) begin
+        $display(
+            "FAIL sch_dec_parse_tb: watchdog: frame %0d did not complete in %0d cycles: %0d blocks, %0d beats, row %0d open, %0d bursts open",
+            frames_started, FrameLimit, blocks_seen, beats_seen, open_row, agent_open);
+        $fatal(1, "watchdog");
+      end
+      if (!decoder_busy && frames_started <= FRAMES && cycle - frame_end_cycle > FrameLimit) begin
+        $display(
+            "FAIL sch_dec_parse_tb: watchdog: frame %0d did not start in %0d cycles after frame %0d: row %0d open, %0d bursts open, %0d commands queued, read command %b",
+            frames_started + 1, FrameLimit, frames_started, open_row, agent_open,
+            agent_commands.size(), rd.cmd_valid);
+        $fatal(1, "watchdog");
+      end
     end
   end
 
@@ -1137,6 +1169,7 @@ module sch_dec_parse_tb #(
     logic         last;
     logic [4:0]   tag;
     int unsigned  due;
+    bit           burst_end;
   } beat_t;
 
   beat_t       beats          [ $];
@@ -1150,8 +1183,73 @@ module sch_dec_parse_tb #(
 
   task automatic memory_reset();
     beats.delete();
-    open_row = 0;
+    agent_commands.delete();
+    agent_beats.delete();
+    agent_open = 0;
+    open_row   = 0;
     foreach (next_beat[s]) next_beat[s] = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Agent read path
+  // ---------------------------------------------------------------------------
+
+  // A command waits in the queue until its bursts issue, one a clock, each
+  // only while fewer than AgentOpen bursts are open. A command that crosses a
+  // 4 KB page issues as two bursts. A burst stays open until the parser takes
+  // its last beat, which is up to two beats later than in the agent, whose
+  // beat FIFO is not modelled.
+  typedef struct {
+    bit marker;
+    int beats;
+    int first;
+  } agent_command_t;
+
+  agent_command_t agent_commands[$];
+  beat_t          agent_beats   [$];
+  int             agent_open;
+
+  function automatic int agent_reads();
+    int count;
+    count = 0;
+    foreach (agent_commands[i]) if (!agent_commands[i].marker) count++;
+    return count;
+  endfunction
+
+  task automatic agent_issue();
+    int length;
+    if (agent_commands.size() == 0) return;
+    if (agent_commands[0].marker) begin
+      void'(agent_commands.pop_front());
+      return;
+    end
+    if (agent_open >= AgentOpen) return;
+    length = agent_commands[0].first;
+    for (int b = 0; b < length; b++) begin
+      beat_t beat;
+      beat           = agent_beats.pop_front();
+      beat.due       = cycle + LATENCY;
+      beat.burst_end = b == length - 1;
+      beats.push_back(beat);
+    end
+    agent_open++;
+    agent_commands[0].beats -= length;
+    agent_commands[0].first = agent_commands[0].beats;
+    if (agent_commands[0].beats == 0) void'(agent_commands.pop_front());
+  endtask
+
+  // Runs of valid and of no valid, each of 1 to twice its mean minus one
+  // clocks
+  bit pace_on;
+  int pace_left;
+
+  task automatic pace_step();
+    if (pace_left == 0) begin
+      pace_on = !pace_on;
+      pace_left = pace_on ? $urandom_range(2 * PACE_ON - 1, 1) :
+          $urandom_range(2 * PACE_OFF - 1, 1);
+    end
+    pace_left--;
   endtask
 
   bit trace;
@@ -1166,6 +1264,7 @@ module sch_dec_parse_tb #(
         fail($sformatf("RdRowEnd for row %0d while row %0d is open", rd.cmd_row, open_row));
       end
       open_row++;
+      if (Paced) agent_commands.push_back('{marker: 1'b1, beats: 0, first: 0});
       return;
     end
     commands++;
@@ -1201,10 +1300,21 @@ module sch_dec_parse_tb #(
         address = int'(rd.cmd_slice) * SliceBytes + 16 * (int'(rd.cmd_beat) + b) + i;
         beat.data[8*i+:8] = address < mem.size() ? mem[address] : 8'hxx;
       end
-      beat.last = b == int'(rd.cmd_len);
-      beat.tag  = rd.cmd_tag;
-      beat.due  = cycle + LATENCY;
-      beats.push_back(beat);
+      beat.last      = b == int'(rd.cmd_len);
+      beat.tag       = rd.cmd_tag;
+      beat.due       = cycle + LATENCY;
+      beat.burst_end = 1'b0;
+      if (Paced) agent_beats.push_back(beat);
+      else beats.push_back(beat);
+    end
+
+    // page split from the beat address of a frame memory at address 0
+    if (Paced) begin
+      int page_left;
+      page_left = 256 - (int'(rd.cmd_slice) * SliceBeats + int'(rd.cmd_beat)) % 256;
+      agent_commands.push_back(
+          '{marker: 1'b0, beats: int'(rd.cmd_len) + 1,
+          first: page_left < int'(rd.cmd_len) + 1 ? page_left : int'(rd.cmd_len) + 1});
     end
   endtask
 
@@ -1233,6 +1343,11 @@ module sch_dec_parse_tb #(
   int unsigned steady_lost;
   int unsigned steady_gaps;
   int unsigned steady_held;
+  int unsigned frame_start_cycle;
+  int unsigned frame_end_cycle;
+  int unsigned queue_full_clocks;
+  int unsigned open_limit_clocks;
+  int unsigned ends_full;
 
   task automatic check_block();
     expect_t entry;
@@ -1388,9 +1503,11 @@ module sch_dec_parse_tb #(
       fail($sformatf("%0d block-prediction flags, expected %0d", bp_seen, frame_bp_blocks));
     end
     // With the hold the last row end can still wait, and the frame start
-    // check finds it if it is still there then.
+    // check finds it if it is still there then. Behind paced reads it can
+    // wait for the agent past the last beat, and the next frame start must
+    // find it taken.
     if (open_row != Sr && !(ROW_END_HOLD && open_row == Sr - 1 && rd.cmd_valid
-                             && rd.cmd_type == RdRowEnd)) begin
+                             && rd.cmd_type == RdRowEnd) && !(Paced && open_row == Sr - 1)) begin
       fail($sformatf("frame ended with row %0d open", open_row));
     end
     foreach (next_beat[s]) begin
@@ -1466,37 +1583,55 @@ module sch_dec_parse_tb #(
     end
     was_reset = !rst_n;
     if (!rst_n) begin
-      decoder_busy = 1'b0;
-      checking     = 1'b0;
+      decoder_busy    = 1'b0;
+      checking        = 1'b0;
+      frame_end_cycle = cycle;
       memory_reset();
       return;
     end
 
     if (ctl.dec_frame_start === 1'b1) begin
       if (!allow) fail("frame start while not allowed");
-      if (rd.cmd_valid || beats.size() != 0) begin
+      if (rd.cmd_valid || beats.size() != 0 || agent_reads() != 0) begin
         fail($sformatf(
              "frame start with a read command waiting (%b) or %0d read beats due",
              rd.cmd_valid,
-             beats.size()
+             beats.size() + agent_beats.size()
+             ));
+      end
+      if (Paced && frames_started != 0 && open_row != Sr) begin
+        fail($sformatf(
+             "frame %0d started with row %0d of frame %0d open",
+             frames_started + 1,
+             open_row,
+             frames_started
              ));
       end
       decoder_busy = 1'b1;
       frames_started++;
-      checking      = 1'b1;
-      blocks_seen   = 0;
-      recs_seen     = 0;
-      beats_seen    = 0;
-      overruns_seen = 0;
-      bp_seen       = 0;
-      steady_lost   = 0;
-      steady_gaps   = 0;
-      steady_held   = 0;
+      frame_start_cycle = cycle;
+      checking          = 1'b1;
+      blocks_seen       = 0;
+      recs_seen         = 0;
+      beats_seen        = 0;
+      overruns_seen     = 0;
+      bp_seen           = 0;
+      steady_lost       = 0;
+      steady_gaps       = 0;
+      steady_held       = 0;
       memory_reset();
     end
 
     if (rd.cmd_valid && rd.cmd_ready) memory_command();
-    if (rd.r_valid && rd.r_ready) void'(beats.pop_front());
+    if (rd.r_valid && rd.r_ready) begin
+      if (beats[0].burst_end) agent_open--;
+      void'(beats.pop_front());
+    end
+    if (Paced) begin
+      if (rd.cmd_valid && !rd.cmd_ready) queue_full_clocks++;
+      if (agent_open >= AgentOpen) open_limit_clocks++;
+      agent_issue();
+    end
 
     if (checking) begin
       // Past the first block row the parser owes a block every four clocks
@@ -1512,6 +1647,9 @@ module sch_dec_parse_tb #(
       end
       if (dblk.valid && dblk.ready) begin
         if (blocks_seen == 0) first_block_cycle = cycle;
+        if (blocks_seen + 1 == expected.size() && agent_commands.size() >= AgentQueue) begin
+          ends_full++;
+        end
         last_block_cycle = cycle;
         check_block();
         blocks_seen++;
@@ -1536,7 +1674,8 @@ module sch_dec_parse_tb #(
     if (ctl.dec_frame_done === 1'b1) begin
       decoder_busy = 1'b0;
       frames_done++;
-      release_cycle = cycle + 32;
+      frame_end_cycle = cycle;
+      release_cycle   = cycle + 32;
       if (rd.cmd_valid && rd.cmd_type == RdRowEnd) row_ends_held++;
     end
   endtask
@@ -1596,9 +1735,10 @@ module sch_dec_parse_tb #(
       axis.tready         = 1'b0;
       return;
     end
-    allow = !decoder_busy && frames_started < FRAMES + (MID_RESET ? 1 : 0);
+    allow = !decoder_busy && frames_started < FRAMES + (MID_RESET ? 1 : 0) + (Paced ? 1 : 0);
     ctl.dec_start_allow = allow;
-    rd.cmd_ready = ($urandom_range(99) < ready_percent);
+    rd.cmd_ready = Paced ?
+        agent_commands.size() < AgentQueue : ($urandom_range(99) < ready_percent);
 
     // last row end held
     if (ROW_END_HOLD && rd.cmd_valid && rd.cmd_type == RdRowEnd && int'(rd.cmd_row) == Sr - 1
@@ -1606,9 +1746,14 @@ module sch_dec_parse_tb #(
       rd.cmd_ready = 1'b0;
     end
 
+    if (Paced) pace_step();
     if (!rd.r_valid || r_taken) begin
+      bit offer;
       rd.r_valid = 1'b0;
-      if (beats.size() != 0 && beats[0].due <= cycle && $urandom_range(99) < data_percent) begin
+      offer = beats.size() != 0 && beats[0].due <= cycle;
+      if (offer && Paced) offer = pace_on;
+      else if (offer) offer = $urandom_range(99) < data_percent;
+      if (offer) begin
         rd.r_valid = 1'b1;
         rd.r_data  = beats[0].data;
         rd.r_last  = beats[0].last;
@@ -1632,6 +1777,9 @@ module sch_dec_parse_tb #(
     if (STEADY && !THROUGHPUT) $fatal(1, "STEADY times the full-rate stimulus of THROUGHPUT");
     if (HEAVY && (MODEL || CORRUPT)) $fatal(1, "HEAVY shapes the reference coder's frames");
     if (EDGES && !MODEL) $fatal(1, "EDGES selects an image of the model");
+    if (Paced && (PACE_OFF < 1 || THROUGHPUT || MID_RESET || ROW_END_HOLD)) begin
+      $fatal(1, "PACE_ON needs PACE_OFF and takes no THROUGHPUT, MID_RESET or ROW_END_HOLD");
+    end
     mem       = new[Spr * Sr * SliceBytes];
     encoded   = new[Spr * Sr];
     next_beat = new[Spr * Sr];
@@ -1706,7 +1854,9 @@ module sch_dec_parse_tb #(
     rst_n = 1'b1;
     drive(1'b0);
 
-    while (frames_checked < FRAMES) begin
+    pace_on   = 1'b0;
+    pace_left = 0;
+    while (frames_checked < FRAMES || (Paced && frames_started <= FRAMES)) begin
       @(posedge clk);
       r_taken = rd.r_valid && rd.r_ready;
       sample ();
@@ -1736,6 +1886,23 @@ module sch_dec_parse_tb #(
     if (TWO_ROWS && rows_seen_open != 2) fail("never read ahead into a second row");
     if (SPARSE && slices_cut == 0) fail("no slice was left unread at its end");
     if (ROW_END_HOLD && row_ends_held == 0) fail("no row end was still waiting at a frame done");
+    if (Paced) begin
+      $display("INFO sch_dec_parse_tb: frame %0d started, %0d clocks after frame %0d ended",
+               frames_started, frame_start_cycle - frame_end_cycle, frames_checked);
+      $display(
+          "INFO sch_dec_parse_tb: %0d clocks with a command held back, %0d with %0d bursts open",
+          queue_full_clocks, open_limit_clocks, AgentOpen);
+      $display(
+          "INFO sch_dec_parse_tb: %0d frames ended their last block with the agent's queue full",
+          ends_full);
+      if (ends_full < REQUIRE_FULL) begin
+        fail($sformatf(
+             "%0d frames ended their last block with the agent's queue full, %0d required",
+             ends_full,
+             REQUIRE_FULL
+             ));
+      end
+    end
     if (errors == 0) begin
       $display(
           "PASS sch_dec_parse_tb: %0d frames, %0d blocks, %0d reads, %0d overrun steps, %0d slices cut",

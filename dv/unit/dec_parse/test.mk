@@ -81,3 +81,53 @@ TEST_dec_parse_model_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_
 TEST_dec_parse_model_nobp         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,48,$(DEC_PARSE_SMALL) MODEL=1 SCH_HAS_BP=0)
 TEST_dec_parse_model_corrupt        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,49,$(DEC_PARSE_DEEP) MODEL=1 CORRUPT=1)
 TEST_dec_parse_model_corrupt_narrow = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,50,$(DEC_PARSE_SLIVER) MODEL=1 CORRUPT=1)
+
+# =============================================================================
+# Paced read data and dense frame starts
+# =============================================================================
+
+# $(call dec_parse_runs,VARIABLES) runs the command of every variable named,
+# all of them even after a failure, and fails if any failed
+dec_parse_runs = status=0; $(foreach run,$(1),$($(run)) || status=1;) exit $$status
+
+# Short runs of read data with long pauses, so that eight reads stay open and
+# the agent holds back the parser's commands
+DEC_PARSE_PACED_384 := FRAME_W=384 FRAME_H=36 SLICE_W=224 SLICE_H=12 BPP=10 DEPTH10=1 QP_INIT=6 \
+  LATENCY=20 PACE_ON=2 PACE_OFF=23
+DEC_PARSE_PACED_312 := FRAME_W=312 FRAME_H=10 SLICE_W=304 SLICE_H=10 BPP=10 DEPTH10=1 QP_INIT=9 \
+  LATENCY=20 PACE_ON=4 PACE_OFF=29
+
+DEC_PARSE_PACED_FRAMES_1 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,90,$(DEC_PARSE_PACED_384) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
+DEC_PARSE_PACED_FRAMES_2 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,94,$(DEC_PARSE_PACED_384) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
+DEC_PARSE_PACED_FRAMES_3 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,91,$(DEC_PARSE_PACED_384) FRAMES=8)
+DEC_PARSE_PACED_FRAMES_4 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,92,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
+DEC_PARSE_PACED_FRAMES_5 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,93,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
+DEC_PARSE_PACED_FRAMES_6 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,89,$(DEC_PARSE_PACED_312) FRAMES=8)
+
+# Frames of 1 to 3 slice rows of 2 to 4 slices, drawn at random once, with
+# slices of 160 to 400 pixels and 150 beats or more at 8 or 10 bpp, QP_INIT
+# over its range, 10 to 40 clocks of latency and runs of 1 to 4 clocks with
+# valid and 15 to 35 without. On the model's tiles such slices leave reads of
+# their ends open when their last block parses, which smaller slices do not.
+DEC_PARSE_PACED_RANDOM_1 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,95,FRAME_W=496 FRAME_H=10 SLICE_W=304 SLICE_H=10 BPP=8 QP_INIT=6 LATENCY=34 PACE_ON=3 PACE_OFF=33 FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_RANDOM_2 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,96,FRAME_W=640 FRAME_H=30 SLICE_W=232 SLICE_H=10 BPP=10 DEPTH10=1 QP_INIT=2 LATENCY=32 PACE_ON=4 PACE_OFF=20 FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_RANDOM_3 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,97,FRAME_W=416 FRAME_H=30 SLICE_W=240 SLICE_H=10 BPP=8 QP_INIT=3 LATENCY=23 PACE_ON=1 PACE_OFF=18 FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_RANDOM_4 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,98,FRAME_W=376 FRAME_H=30 SLICE_W=224 SLICE_H=10 BPP=10 DEPTH10=1 QP_INIT=10 LATENCY=38 PACE_ON=1 PACE_OFF=26 FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_RANDOM_5 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,99,FRAME_W=696 FRAME_H=30 SLICE_W=232 SLICE_H=10 BPP=10 DEPTH10=1 QP_INIT=6 LATENCY=13 PACE_ON=3 PACE_OFF=19 FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_RANDOM_6 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,100,FRAME_W=1560 FRAME_H=8 SLICE_W=392 SLICE_H=8 BPP=8 QP_INIT=5 LATENCY=11 PACE_ON=4 PACE_OFF=16 FRAMES=12 MODEL=1)
+
+# Frames whose first block rows cost nearly the cost cap, on the model's
+# wave, with read data 40 clocks after the address at one beat a clock
+DEC_PARSE_DENSE := MODEL=1 WAVE=1 THROUGHPUT=1 STEADY=1 STALL_FREE=1 FRAMES=1
+
+DEC_PARSE_DENSE_START_1 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,101,FRAME_W=632 FRAME_H=286 SLICE_W=104 SLICE_H=22 BPP=8 QP_INIT=1 WAVE_X=1585 WAVE_Y=2728 WAVE_SHIFT=66 $(DEC_PARSE_DENSE))
+DEC_PARSE_DENSE_START_2 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,102,FRAME_W=1656 FRAME_H=52 SLICE_W=104 SLICE_H=26 BPP=10 DEPTH10=1 QP_INIT=2 WAVE_X=1765 WAVE_Y=2528 WAVE_SHIFT=124 $(DEC_PARSE_DENSE))
+DEC_PARSE_DENSE_START_3 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,103,FRAME_W=936 FRAME_H=26 SLICE_W=80 SLICE_H=26 BPP=10 DEPTH10=1 QP_INIT=1 WAVE_X=2438 WAVE_Y=2598 WAVE_SHIFT=185 $(DEC_PARSE_DENSE))
+DEC_PARSE_DENSE_START_4 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,104,FRAME_W=384 FRAME_H=66 SLICE_W=72 SLICE_H=22 BPP=10 DEPTH10=1 QP_INIT=0 WAVE_X=2351 WAVE_Y=2029 WAVE_SHIFT=9 $(DEC_PARSE_DENSE))
+DEC_PARSE_DENSE_START_5 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,105,FRAME_W=480 FRAME_H=72 SLICE_W=136 SLICE_H=24 BPP=10 DEPTH10=1 QP_INIT=1 WAVE_X=975 WAVE_Y=2628 WAVE_SHIFT=199 $(DEC_PARSE_DENSE))
+
+UNIT_TESTS += dec_parse_paced_frames dec_parse_paced_random dec_parse_dense_start
+
+TEST_dec_parse_paced_frames = $(call dec_parse_runs,$(addprefix DEC_PARSE_PACED_FRAMES_,1 2 3 4 5 6))
+TEST_dec_parse_paced_random = $(call dec_parse_runs,$(addprefix DEC_PARSE_PACED_RANDOM_,1 2 3 4 5 6))
+TEST_dec_parse_dense_start = $(call dec_parse_runs,$(addprefix DEC_PARSE_DENSE_START_,1 2 3 4 5))
