@@ -408,8 +408,11 @@ taken, so ``dec_start_allow`` is low while such an SOF is pending and its
 take is allowed. On ``dec_frame_start`` the registers copy the committed set
 into ``dec_cfg``. The parser then loads its per-frame constants and finds the
 slice row count by a restoring division of FRAME_H by SLICE_H, one bit per
-clock, before it runs. Within the mux, the first segment of the next frame
-waits until the frame mark has left the zero queue.
+clock, before it runs. The parser ends a frame once its block queue is empty
+and its fetch is idle, so the next ``dec_frame_start`` follows the row end
+of the last slice row and the last read beat (section 8.1). Within the mux,
+the first segment of the next frame waits until the frame mark has left the
+zero queue.
 
 7 Write Path
 ============

@@ -220,6 +220,8 @@ its last beat, which raises ``DEC_DONE``. Clearing ``DEC_EN`` lets a running
 frame complete. The first beat of a frame leaves once its first block row
 has been decoded, so the output runs at one beat per clock from the first
 beat while frame memory returns read data within 40 clocks of its address.
+Read bursts that a frame issued ahead of its parser can still return data
+after its last beat, and the next frame starts once they have ended.
 The decoder completes every frame whatever the slice data, and
 corrupted data can stall its output (slice format specification, section
 5.3).

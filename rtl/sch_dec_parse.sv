@@ -144,7 +144,9 @@ module sch_dec_parse
           end
         end
         default: begin
-          if (block_count == '0) begin
+          // The row end of the last slice row can still wait for room in
+          // the command queue, so the frame ends with the fetch idle.
+          if (block_count == '0 && fetch_idle) begin
             state <= FrameIdle;
           end
         end
