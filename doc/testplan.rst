@@ -534,6 +534,25 @@ dec_rate_spr17           the same on 1904x64 with 17 slices of 112x16 at      I 
 dec_rate_dense_start     the same on 632x286 with 104x22 slices at 8 bpp,     I 3.3, L6
                          QP_INIT 1, wave of fx 1.585, fy 2.728 and offset 66
                          and base 0x3fbb2a30 (a known issue)
+dec_rate_dense_rows      the same on seven frames in turn, each of 1 to 3     I 3.3, L6
+                         slice rows and 4 to 16 slices per row on a fine
+                         wave of its own at QP_INIT 0 to 2, so that block
+                         rows are dense from the frame start: 1656x52 of
+                         104x26 slices, 920x66 of 112x22, 1272x18 of 168x18,
+                         936x26 of 80x26, 384x66 of 72x22 and 480x72 of
+                         136x24 at 10 bpp, and 1040x32 of 80x16 at 8 bpp,
+                         each at a base of its own
+dec_rate_dense_sweep_1   eight random frames each, decoded as in dec_rate,    I 3.3, L6
+to _3                    on fine waves (fx and fy 0.9 to 2.8) at QP_INIT 0
+                         to 2 and random bases, of 1 to 3 slice rows, slices
+                         64 to 240 pixels wide, and from the smallest height
+                         of the slice format (section 6.1) up to 32 lines
+                         high. Half lie near the frames of
+                         dec_rate_dense_rows (10 bpp, at most 1280 pixels
+                         wide, slices of 64 to 136 pixels and 14 lines or
+                         more). The rest take every rate and 200 to 1920
+                         pixels, half of them at most 640. Each frame's
+                         configuration and rate are printed
 dec_rate_sweep_1 to      random legal frames decoded as in dec_rate, each     I 3.3
 dec_rate_sweep_3         until 400,000 beats have run. Half lie near the
                          frames with a one-block last slice (10 bpp, 3 to 5

@@ -2182,12 +2182,13 @@ task automatic test_dec_rate_sweep(input int budget);
   end
 endtask
 
-// One directed frame at base 0x1000_0000
+// One directed frame, at base 0x1000_0000 unless given
 task automatic rate_edge(input string label, input int frame_w, input int frame_h,
                          input int slice_w, input int slice_h, input int bpp, input int qp,
-                         input int kind, input int p0, input int p1, input int p2);
+                         input int kind, input int p0, input int p1, input int p2,
+                         input logic [31:0] fm_base = 32'h1000_0000);
   tb_cfg_t cfg;
-  cfg = cfg_make(frame_w, frame_h, slice_w, slice_h, bpp == 10, bpp, 32'h1000_0000);
+  cfg = cfg_make(frame_w, frame_h, slice_w, slice_h, bpp == 10, bpp, fm_base);
   cfg.qp_init = qp;
   rate_frame(label, cfg, kind, p0, p1, p2);
 endtask
@@ -2230,6 +2231,73 @@ task automatic test_dec_rate_dense_start();
   cfg = cfg_make(632, 286, 104, 22, 0, 8, 32'h3fbb_2a30);
   cfg.qp_init = 1;
   rate_frame("dense start", cfg, RateWave, 1585, 2728, 66);
+endtask
+
+// Frames of 1 to 3 slice rows and 4 to 16 slices per row on fine waves at
+// QP_INIT 0 to 2, so that block rows are dense from the frame start
+task automatic test_dec_rate_dense_rows();
+  rate_edge("1656x52", 1656, 52, 104, 26, 10, 2, RateWave, 1765, 2528, 124, 32'h1100_0000);
+  rate_edge("920x66", 920, 66, 112, 22, 10, 0, RateWave, 1924, 1195, 125, 32'h1200_0000);
+  rate_edge("1272x18", 1272, 18, 168, 18, 10, 0, RateWave, 1200, 1561, 128, 32'h1400_0000);
+  rate_edge("936x26", 936, 26, 80, 26, 10, 1, RateWave, 2438, 2598, 185, 32'h1500_0000);
+  rate_edge("1040x32", 1040, 32, 80, 16, 8, 1, RateWave, 1535, 1441, 70, 32'h1600_0000);
+  rate_edge("384x66", 384, 66, 72, 22, 10, 0, RateWave, 2351, 2029, 9, 32'h1000_0000);
+  rate_edge("480x72", 480, 72, 136, 24, 10, 1, RateWave, 975, 2628, 199, 32'h1300_0000);
+endtask
+
+// Eight random frames on fine waves at QP_INIT 0 to 2, of 1 to 3 slice rows,
+// slices 64 to 240 pixels wide and up to 32 lines high. Half of them lie near
+// the frames of dec_rate_dense_rows (10 bpp, at most 1280 pixels wide, slices
+// of 64 to 136 pixels and 14 lines or more). The others take every rate and
+// 200 to 1920 pixels, half of them at most 640.
+task automatic test_dec_rate_dense_sweep();
+  tb_cfg_t cfg;
+  bit      near;
+  int      bpp;
+  int      pick;
+  int      widest;
+  int      lowest;
+  int      fx;
+  int      fy;
+  int      offset;
+  for (int frame = 1; frame <= 8; frame++) begin
+    near = $urandom_range(1) != 0 && SCH_HAS_10BIT != 0;
+
+    // Rate
+    pick = $urandom_range(SCH_HAS_10BIT != 0 ? 2 : 1);
+    case (pick)
+      0: bpp = 6;
+      1: bpp = 8;
+      default: bpp = 10;
+    endcase
+    if (near) bpp = 10;
+    cfg = cfg_reset();
+    cfg.depth10 = bpp == 10;
+    cfg.bpp = bpp;
+
+    // Widths
+    if (near) widest = 160;
+    else widest = $urandom_range(1) != 0 ? 80 : 240;
+    cfg.frame_w = 8 * int'($urandom_range(25, widest));
+    widest = near ? 17 : 30;
+    if (widest > cfg.frame_w / 8) widest = cfg.frame_w / 8;
+    cfg.slice_w = 8 * int'($urandom_range(8, widest));
+
+    // Heights
+    lowest = min_slice_h(cfg.slice_w, bpp);
+    if (near) lowest = 14;
+    cfg.slice_h = lowest + 2 * int'($urandom_range((32 - lowest) / 2));
+    cfg.frame_h = cfg.slice_h * int'($urandom_range(1, 3));
+
+    cfg.qp_init = $urandom_range(2);
+    cfg.fm_base = $urandom() & 32'h7FFF_FFF0;
+
+    // Image
+    fx = $urandom_range(900, 2800);
+    fy = $urandom_range(900, 2800);
+    offset = $urandom_range(255);
+    rate_frame($sformatf("frame %0d", frame), cfg, RateWave, fx, fy, offset);
+  end
 endtask
 
 // =============================================================================
@@ -2767,6 +2835,8 @@ task automatic run_test();
     "dec_rate_dense_start": test_dec_rate_dense_start();
     "dec_back_to_back_paced": test_dec_back_to_back_paced();
     "dec_paced_random": test_dec_paced_random();
+    "dec_rate_dense_rows": test_dec_rate_dense_rows();
+    "dec_rate_dense_sweep": test_dec_rate_dense_sweep();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

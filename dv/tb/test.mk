@@ -121,6 +121,10 @@ $(eval $(call tb_test,dec_rate_spr2,dec_rate_spr2,default,176))
 $(eval $(call tb_test,dec_rate_spr45,dec_rate_spr45,default,177))
 $(eval $(call tb_test,dec_rate_spr17,dec_rate_spr17,default,178))
 $(eval $(call tb_test,dec_rate_dense_start,dec_rate_dense_start,default,179))
+$(eval $(call tb_test,dec_rate_dense_rows,dec_rate_dense_rows,default,186))
+$(eval $(call tb_test,dec_rate_dense_sweep_1,dec_rate_dense_sweep,default,187))
+$(eval $(call tb_test,dec_rate_dense_sweep_2,dec_rate_dense_sweep,default,188))
+$(eval $(call tb_test,dec_rate_dense_sweep_3,dec_rate_dense_sweep,default,189))
 
 # Decoder back to back on read data in short runs with long pauses
 $(eval $(call tb_test,dec_back_to_back_paced,dec_back_to_back_paced,default,201))
