@@ -553,6 +553,20 @@ to _3                    on fine waves (fx and fy 0.9 to 2.8) at QP_INIT 0
                          more). The rest take every rate and 200 to 1920
                          pixels, half of them at most 640. Each frame's
                          configuration and rate are printed
+dec_rate_cap_rows        the same on three frames at 10 bpp, QP_INIT 0 and    I 3.3, I 4
+                         every QP_i of the QP table at 0 in the registers
+                         and the model: 1904x160 of 112x160 slices, 1904x480
+                         of 112x240 and 1872x480 of 104x480 (17 and 18
+                         slices per row), each decoded from an idle decoder.
+                         Every block row repeats one random 8x2 tile across
+                         the frame, and the rows alternate between a quiet
+                         and a loud tile (swings 15 and 115 thousandths,
+                         seed 1, then 15 and 130, seed 78), so that block
+                         rows stay near the cost cap for many rows. The
+                         read demand of the densest 1, 4, 16 and 64 block
+                         rows is printed in bytes a clock (about 14.6 over
+                         4 rows, of the 16 bytes of a read beat). The reset
+                         QP table is restored and committed at the end
 dec_rate_sweep_1 to      random legal frames decoded as in dec_rate, each     I 3.3
 dec_rate_sweep_3         until 400,000 beats have run. Half lie near the
                          frames with a one-block last slice (10 bpp, 3 to 5

@@ -91,6 +91,12 @@ package sch_tb_dpi_pkg;
     input int row1
   );
 
+  import "DPI-C" function void tb_cfg_qp_entry(
+    input int index,
+    input int threshold,
+    input int qp
+  );
+
   import "DPI-C" function void tb_set_mode_mask(input int mask);
   import "DPI-C" function int tb_cfg_legal();
   import "DPI-C" function int tb_cfg_slice_bytes();

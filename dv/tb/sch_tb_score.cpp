@@ -671,6 +671,13 @@ extern "C" void tb_cfg(int frame_w, int frame_h, int slice_w, int slice_h, int d
   cfg.has_bp = build().has_bp;
 }
 
+// Entry index of the QP table, as written to QP_TABLE[index]
+extern "C" void tb_cfg_qp_entry(int index, int threshold, int qp) {
+  SchConfig& cfg = working_config();
+  cfg.th[index] = int16_t(threshold);
+  cfg.qp[index] = uint8_t(qp);
+}
+
 extern "C" void tb_set_mode_mask(int mask) { mode_mask() = unsigned(mask); }
 
 extern "C" int tb_cfg_legal() { return sch_config_legal(working_config(), nullptr) ? 1 : 0; }

@@ -2017,13 +2017,22 @@ import "DPI-C" function int tb_mem_load_noise(
   input int seed
 );
 
+import "DPI-C" function int tb_mem_load_tile_pair(
+  input int mask,
+  input int swing_a,
+  input int swing_b,
+  input int seed
+);
+
 localparam int RateWave = 0;
 localparam int RateNoise = 1;
+localparam int RateTilePair = 2;
 
-// One frame of a wave (p0, p1 and p2 are fx, fy and offset) or noise (p0 is
-// the swing and p1 the seed) image, coded by the model into memory and
-// decoded alone as in decode_rate. The frame passes only when every clock
-// from the first beat to the last carries a beat.
+// One frame of a wave (p0, p1 and p2 are fx, fy and offset), noise (p0 is
+// the swing and p1 the seed) or tile pair (p0 and p1 are the swings and p2
+// the seed) image, coded by the model into memory and decoded alone as in
+// decode_rate. The frame passes only when every clock from the first beat to
+// the last carries a beat.
 task automatic rate_frame(input string label, input tb_cfg_t cfg, input int kind, input int p0,
                           input int p1, input int p2);
   string image;
@@ -2044,8 +2053,11 @@ task automatic rate_frame(input string label, input tb_cfg_t cfg, input int kind
   cycle_limit = cycle + 20 * beats + 200_000;
   spr = (cfg.frame_w + cfg.slice_w - 1) / cfg.slice_w;
   last_w = cfg.frame_w - (spr - 1) * cfg.slice_w;
-  image = kind == RateWave ? $sformatf("wave %0d/1000 %0d/1000 offset %0d", p0, p1, p2) :
-      $sformatf("noise swing %0d/1000 seed %0d", p0, p1);
+  case (kind)
+    RateWave:  image = $sformatf("wave %0d/1000 %0d/1000 offset %0d", p0, p1, p2);
+    RateNoise: image = $sformatf("noise swing %0d/1000 seed %0d", p0, p1);
+    default:   image = $sformatf("tile pair swings %0d and %0d/1000 seed %0d", p0, p1, p2);
+  endcase
   geometry =
       $sformatf("%0dx%0d, slices %0dx%0d", cfg.frame_w, cfg.frame_h, cfg.slice_w, cfg.slice_h);
   geometry = $sformatf("%s, %0d per row, last %0d wide", geometry, spr, last_w);
@@ -2057,8 +2069,11 @@ task automatic rate_frame(input string label, input tb_cfg_t cfg, input int kind
   expect_true($sformatf("%s: the model takes the configuration as legal", label),
               tb_cfg_legal() != 0);
   expect_register(RegStatus, 32'h1 << StatusCfgOk, 32'h1 << StatusCfgOk);
-  if (kind == RateWave) modes = tb_mem_load_wave(MaskAll, p0, p1, p2);
-  else modes = tb_mem_load_noise(MaskAll, p0, p1);
+  case (kind)
+    RateWave:  modes = tb_mem_load_wave(MaskAll, p0, p1, p2);
+    RateNoise: modes = tb_mem_load_noise(MaskAll, p0, p1);
+    default:   modes = tb_mem_load_tile_pair(MaskAll, p0, p1, p2);
+  endcase
   expect_true($sformatf("%s: the image codes modes 0x%02h", label, modes), modes != 0);
 
   decode(1);
@@ -2297,6 +2312,39 @@ task automatic test_dec_rate_dense_sweep();
     fy = $urandom_range(900, 2800);
     offset = $urandom_range(255);
     rate_frame($sformatf("frame %0d", frame), cfg, RateWave, fx, fy, offset);
+  end
+endtask
+
+// Sets QP_i of every QP table entry to qp with the reset thresholds, or the
+// whole reset table for qp below 0, in the registers and the model
+task automatic set_qp_table(input int qp);
+  logic [31:0] word;
+  for (int index = 0; index < QpTableEntries; index++) begin
+    word = reg_reset(RegQpTable + 12'(4 * index), SCH_HAS_10BIT != 0, SCH_HAS_BP != 0);
+    if (qp >= 0) word[20:16] = 5'(qp);
+    write_qp_entry(index, word);
+  end
+endtask
+
+// Frames of 17 and 18 slices of 112 and 104 pixels at 10 bpp, QP_INIT 0 and
+// a QP table of zeros, on tile pairs whose block rows stay near the cost cap
+// for many rows. The read demand of the densest rows is noted for each
+// frame.
+task automatic test_dec_rate_cap_rows();
+  logic [11:0] address;
+
+  set_qp_table(0);
+  rate_edge("17 slices of 112x160", 1904, 160, 112, 160, 10, 0, RateTilePair, 15, 115, 1);
+  rate_edge("17 slices of 112x240, two slice rows", 1904, 480, 112, 240, 10, 0, RateTilePair, 15,
+            130, 78);
+  rate_edge("18 slices of 104x480", 1872, 480, 104, 480, 10, 0, RateTilePair, 15, 130, 78);
+
+  // Reset table back in the registers, the model and the committed set
+  set_qp_table(-1);
+  commit();
+  for (int index = 0; index < QpTableEntries; index++) begin
+    address = RegQpTable + 12'(4 * index);
+    expect_register(address, reg_reset(address, SCH_HAS_10BIT != 0, SCH_HAS_BP != 0));
   end
 endtask
 
@@ -2837,6 +2885,7 @@ task automatic run_test();
     "dec_paced_random": test_dec_paced_random();
     "dec_rate_dense_rows": test_dec_rate_dense_rows();
     "dec_rate_dense_sweep": test_dec_rate_dense_sweep();
+    "dec_rate_cap_rows": test_dec_rate_cap_rows();
     "bp_unsupported": test_bp_unsupported();
     "corrupt": test_corrupt(1'b0);
     "corrupt_any": test_corrupt(1'b1);

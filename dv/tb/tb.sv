@@ -407,6 +407,12 @@ module tb #(
            cfg.row1);
   endfunction
 
+  // Writes entry index of QP_TABLE and tells the models.
+  task automatic write_qp_entry(input int index, input logic [31:0] word);
+    apb_write(RegQpTable + 12'(4 * index), word);
+    tb_cfg_qp_entry(index, int'($signed(word[15:0])), int'(word[20:16]));
+  endtask
+
   task automatic read_irq(output logic [31:0] status);
     apb_read(RegIrqStatus, status);
   endtask

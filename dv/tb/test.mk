@@ -125,6 +125,7 @@ $(eval $(call tb_test,dec_rate_dense_rows,dec_rate_dense_rows,default,186))
 $(eval $(call tb_test,dec_rate_dense_sweep_1,dec_rate_dense_sweep,default,187))
 $(eval $(call tb_test,dec_rate_dense_sweep_2,dec_rate_dense_sweep,default,188))
 $(eval $(call tb_test,dec_rate_dense_sweep_3,dec_rate_dense_sweep,default,189))
+$(eval $(call tb_test,dec_rate_cap_rows,dec_rate_cap_rows,default,190))
 
 # Decoder back to back on read data in short runs with long pauses
 $(eval $(call tb_test,dec_back_to_back_paced,dec_back_to_back_paced,default,201))

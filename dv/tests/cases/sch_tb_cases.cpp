@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdio>
 #include <map>
 #include <string>
 
@@ -407,6 +408,67 @@ Image noise_image(int width, int height, int depth, int swing_milli, uint64_t se
   return image;
 }
 
+// Block rows alternate between two random 8x2 tiles, each repeated across the
+// frame, of samples drawn evenly from mid-grey plus or minus swing_a and
+// swing_b thousandths of full scale. Every block of a row then costs the same.
+Image tile_pair_image(int width, int height, int depth, int swing_a, int swing_b,
+                      uint64_t seed) {
+  Image image;
+  image.width = width;
+  image.height = height;
+  image.depth = depth;
+  image.pixels.assign(size_t(width) * height, 0);
+  Random random(seed);
+  const int top = (1 << depth) - 1;
+  const int middle = (top + 1) / 2;
+  uint32_t tiles[2][16];
+  for (int tile = 0; tile < 2; ++tile) {
+    const int swing = std::max(1, top * std::min(tile ? swing_b : swing_a, 1000) / 1000);
+    for (uint32_t& pixel : tiles[tile]) {
+      int rgb[3];
+      for (int& value : rgb)
+        value = std::min(std::max(middle - swing + random.below(2 * swing + 1), 0), top);
+      pixel = pack_rgb(rgb[0], rgb[1], rgb[2]);
+    }
+  }
+  for (int y = 0; y < height; ++y)
+    for (int x = 0; x < width; ++x) image.at(x, y) = tiles[(y / 2) & 1][8 * (y & 1) + (x & 7)];
+  return image;
+}
+
+// Notes the read demand of the coded blocks in bytes a clock, for block rows
+// 0 and 1 and for the densest runs of 1, 4, 16 and 64 block rows. A block row
+// leaves in FRAME_W / 2 clocks at one beat a clock.
+void note_row_demand(const SchConfig& cfg, const std::vector<BlockInfo>& blocks) {
+  const int spr = sch_spr(cfg);
+  const int rows = cfg.frame_h / 2;
+  if (rows < 1) return;
+  std::vector<double> row_bits(size_t(rows), 0.0);
+  for (const BlockInfo& info : blocks) {
+    const int per_row = sch_slice_width(cfg, info.slice % spr) / 8;
+    const int row = info.slice / spr * (cfg.slice_h / 2) + info.n / per_row;
+    if (row < rows) row_bits[size_t(row)] += info.bits;
+  }
+  const double clocks = cfg.frame_w / 2.0;
+  std::string densest;
+  for (int span : {1, 4, 16, 64}) {
+    if (span > rows) break;
+    double sum = 0.0;
+    double peak = 0.0;
+    for (int row = 0; row < rows; ++row) {
+      sum += row_bits[size_t(row)];
+      if (row >= span) sum -= row_bits[size_t(row - span)];
+      if (row >= span - 1) peak = std::max(peak, sum);
+    }
+    char text[32];
+    std::snprintf(text, sizeof text, "%s%d row%s %.2f", densest.empty() ? "" : ", ", span,
+                  span > 1 ? "s" : "", peak / 8.0 / (clocks * span));
+    densest += text;
+  }
+  note("read demand in bytes a clock: block row 0 %.2f, block row 1 %.2f, densest %s",
+       row_bits[0] / 8.0 / clocks, rows > 1 ? row_bits[1] / 8.0 / clocks : 0.0, densest.c_str());
+}
+
 // Codes the image into frame memory for the working configuration with the
 // modes of mask and notes what the blocks cost against the rate's share of
 // a block (16 bpp bits). Returns the set of modes used.
@@ -430,6 +492,7 @@ int load_rate_image(const SchConfig& working, const Image& image, int mask,
        "the largest %d, %zu above %d",
        what.c_str(), cfg.frame_w, cfg.frame_h, cfg.qp_init, blocks.size(), modes,
        blocks.empty() ? 0.0 : double(bits) / double(blocks.size()), largest, over, share);
+  note_row_demand(cfg, blocks);
   return modes;
 }
 
@@ -457,4 +520,14 @@ extern "C" int tb_mem_load_noise(int mask, int swing_milli, int seed) {
   return load_rate_image(cfg, image, mask,
                          "noise image (swing " + std::to_string(swing_milli) + "/1000, seed " +
                              std::to_string(seed) + ")");
+}
+
+// The same with the tile pair of swings swing_a and swing_b thousandths
+extern "C" int tb_mem_load_tile_pair(int mask, int swing_a, int swing_b, int seed) {
+  const SchConfig& cfg = working_config();
+  const Image image =
+      tile_pair_image(cfg.frame_w, cfg.frame_h, cfg.depth, swing_a, swing_b, uint64_t(seed));
+  return load_rate_image(cfg, image, mask,
+                         "tile pair (swings " + std::to_string(swing_a) + " and " +
+                             std::to_string(swing_b) + "/1000, seed " + std::to_string(seed) + ")");
 }
