@@ -542,6 +542,19 @@ dec_rate_dense_rows      the same on seven frames in turn, each of 1 to 3     I 
                          936x26 of 80x26, 384x66 of 72x22 and 480x72 of
                          136x24 at 10 bpp, and 1040x32 of 80x16 at 8 bpp,
                          each at a base of its own
+dec_rate_dense_narrow    the same on twelve frames in turn of 2 to 4 slices   I 3.3, F 6.2
+                         per row, with slices 40 to 160 lines high, so that
+                         several block rows near the cost cap are legal
+                         under the budget rule (slice format, section 6.2):
+                         128x80 of 64x40, 128x160 of 64x80 on two waves,
+                         128x320 of 64x160, 192x80 of 64x40 and 256x80 of
+                         128x40, and with an 8-pixel last slice 72x80 of
+                         64x40, 72x160 of 64x80, 136x80 of 128x40, 136x160
+                         of 128x80 and 200x120 of 64x60, all at 10 bpp, and
+                         128x80 of 64x40 at 8 bpp. QP_INIT is 1 for 136x160
+                         and 0 otherwise, the waves are fine (fx 1.765 to
+                         2.438, fy 1.195 to 2.598) and the base is
+                         0x10000000
 dec_rate_dense_sweep_1   eight random frames each, decoded as in dec_rate,    I 3.3, L6
 to _3                    on fine waves (fx and fy 0.9 to 2.8) at QP_INIT 0
                          to 2 and random bases, of 1 to 3 slice rows, slices

@@ -2260,6 +2260,23 @@ task automatic test_dec_rate_dense_rows();
   rate_edge("480x72", 480, 72, 136, 24, 10, 1, RateWave, 975, 2628, 199, 32'h1300_0000);
 endtask
 
+// Frames of two to four slice columns, some with an 8-pixel last slice, whose
+// slices are tall enough for several block rows near the cost cap in turn
+task automatic test_dec_rate_dense_narrow();
+  rate_edge("128x80 of 64x40", 128, 80, 64, 40, 10, 0, RateWave, 2351, 2029, 9);
+  rate_edge("128x160 of 64x80", 128, 160, 64, 80, 10, 0, RateWave, 1924, 1195, 125);
+  rate_edge("72x80 of 64x40", 72, 80, 64, 40, 10, 0, RateWave, 2351, 2029, 9);
+  rate_edge("72x160 of 64x80", 72, 160, 64, 80, 10, 0, RateWave, 2438, 2598, 185);
+  rate_edge("136x80 of 128x40", 136, 80, 128, 40, 10, 0, RateWave, 2351, 2029, 9);
+  rate_edge("136x160 of 128x80", 136, 160, 128, 80, 10, 1, RateWave, 1765, 2528, 124);
+  rate_edge("192x80 of 64x40", 192, 80, 64, 40, 10, 0, RateWave, 2351, 2029, 9);
+  rate_edge("256x80 of 128x40", 256, 80, 128, 40, 10, 0, RateWave, 1924, 1195, 125);
+  rate_edge("128x80 of 64x40, 8 bpp", 128, 80, 64, 40, 8, 0, RateWave, 2351, 2029, 9);
+  rate_edge("128x160 of 64x80, finer wave", 128, 160, 64, 80, 10, 0, RateWave, 2438, 2598, 185);
+  rate_edge("128x320 of 64x160", 128, 320, 64, 160, 10, 0, RateWave, 1924, 1195, 125);
+  rate_edge("200x120 of 64x60", 200, 120, 64, 60, 10, 0, RateWave, 1765, 2528, 124);
+endtask
+
 // Eight random frames on fine waves at QP_INIT 0 to 2, of 1 to 3 slice rows,
 // slices 64 to 240 pixels wide and up to 32 lines high. Half of them lie near
 // the frames of dec_rate_dense_rows (10 bpp, at most 1280 pixels wide, slices
@@ -2884,6 +2901,7 @@ task automatic run_test();
     "dec_back_to_back_paced": test_dec_back_to_back_paced();
     "dec_paced_random": test_dec_paced_random();
     "dec_rate_dense_rows": test_dec_rate_dense_rows();
+    "dec_rate_dense_narrow": test_dec_rate_dense_narrow();
     "dec_rate_dense_sweep": test_dec_rate_dense_sweep();
     "dec_rate_cap_rows": test_dec_rate_cap_rows();
     "bp_unsupported": test_bp_unsupported();
