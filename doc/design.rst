@@ -197,7 +197,11 @@ fills, reconstruction stops, and step 3 of the parser waits for room in its
 two-entry block queue. The lookahead then stops consuming, the read windows
 fill and the fetch stops issuing reads. A read is issued only into window
 lines already allocated, so read data waits only while the parser's
-landing-line hold is full, which lasts a few clocks (section 8.1).
+landing-line hold is full. With valid slice data the front buffer reads on
+average at most a line in two clocks, and the back and third buffers give way to a
+nearly full hold, so this lasts a few clocks. Corrupted data can make the
+front read a line every clock until it reaches a line that has not landed
+(section 8.1).
 
 4 Per-Slice Contexts
 ====================
@@ -260,7 +264,7 @@ Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
 k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
-Read buffer        parser          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
+Read buffer        parser          2 x 1024 x 256 8 x ``RM_IHPSG13_1P_1024x64``
 Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
 k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
 Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
@@ -274,7 +278,8 @@ column are rounded up to a power of two, so that no address leaves the RAM,
 also from a random start state. The raster ring holds three lines, because line 1
 of a block row is still being read while the next row writes its own line 1,
 and is rounded up to a power of two so that its pointers wrap by themselves.
-A line of the read buffer holds two beats. A word of the k context holds the
+A line of the read buffer holds two beats, and its two banks hold the even
+and the odd lines. A word of the k context holds the
 k of every component and group of one block column of the frame. The mux
 context RAM is addressed by the slice column and the word of the context,
 nine 64-bit words to a column in a block of 16, and the parser's context RAM
@@ -723,34 +728,71 @@ clock.
 ----------------
 
 The read buffer is split into one window per slice column. A window holds
-``1024 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
-SPR, so a frame of 17 to 30 slices per row has windows of 32 lines (1 KB).
+``2048 >> s`` lines, where ``s`` is the smallest shift with ``2^s`` not below
+SPR, so a frame of 17 to 30 slices per row has windows of 64 lines (2 KB).
 A segment at the cost cap takes at most 64 bytes a block, which is
-``SLICE_W / 4`` lines. A frame with more than ``2^(s-1)`` slices per row has
-slices narrower than ``1920 >> (s-1)`` pixels, so a window can hold such a
-segment whole. The fetch visits the columns in turn and takes the visited column's
-state into registers one clock before it decides the request. It never picks
-a column twice in a row. A burst waits for a quarter window of room, at most
-8 lines, and then takes what fits up to 16 beats and the end of the slice. A
-column reads at most one slice ahead of its consumer. Once every column of
-the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
-that row.
+``SLICE_W / 4`` lines for a full slice and fewer for the last one. One slice
+per row has a window of 2048 lines against at most 480, and a frame with more
+than ``2^(s-1)`` slices per row has slices narrower than ``1920 >> (s-1)``
+pixels, so every window holds more than twice a segment at the cap. A column
+then takes the lines of its next segment while the parser is in other
+columns, and rows near the cap that follow each other draw on the lines
+fetched during lighter rows. A window of one segment and a few lines would
+need the whole read channel in every row near the cap, which a QP table of
+zeros can keep up for many rows. A burst waits for a quarter window of room,
+at most 8 lines, and then takes what fits up to 16 beats and the end of the
+slice. A column reads at most one slice ahead of its consumer. A column has
+finished a slice row once it has requested its slice to the end or its
+consumer has ended the slice, which drops the unread rest. Once every column
+of the lowest open slice row has finished, the fetch issues ``RdRowEnd`` for
+that row. The row end of the last slice row can wait for room in the command
+queue after the last block has left, so the parser ends a frame only once
+the fetch is idle, with every row end issued and every requested beat landed.
 
-Read beats are joined in pairs into lines. Up to two landing lines wait in
-registers, and a landing line is written to the RAM only in a clock in which
-no lookahead buffer reads. The fetch lowers ``r_ready`` while the held lines,
-the line completed in the last clock and a line completed by the present
-beat add up to two or more. The ready is a register, so the count is taken a
-clock early and ignores the write of that clock, which costs at most a clock
-of beats per write. No more than two lines are ever held, and a read is never
-displaced by a landing line.
+The fetch visits one column a clock and takes its state into registers one
+clock before it decides the request, so it never picks a column twice in a
+row. A column is urgent while fewer lines than a segment at the cost cap
+(two lines a block) lie between its consumer and its last request, and it
+can take a burst or move on to its next slice row. While any column is
+urgent, the fetch visits the next urgent column after the last one visited,
+and otherwise the next column in turn. The urgent flags are registered, so
+they lag the column state by a clock, which only costs a visit without a
+request. A burst of a column that is not urgent is issued only while fewer
+than 32 beats are outstanding. Memory answers in order, so a column that
+turns urgent waits behind at most two such bursts rather than behind every
+read slot of the agent filled far ahead in another column, which in a frame
+of two 64-pixel slices leaves less time than the read latency. At a frame start every window is empty and every column is urgent
+until it holds a segment at the cap, so the channel fills the first block
+row of every column before it reads further ahead in any. Later a column
+turns urgent as its consumer takes its lines, so the channel follows the
+order in which the parser uses them rather than filling columns that are far
+ahead while the next block row of another column waits. Urgency only orders
+the visits. A column that is not urgent holds its next segment even at the
+cap, and it is visited whenever no column is urgent.
 
-The fetch keeps the state of every column in flops (107 bits a column). In
-one clock it reads the visited column, the column of the next context's
-base, the column of the landing line and the three columns of the
-lookahead, and updates the picked, consumed and ended columns. A
-single-port RAM cannot serve this, and the 3,424 bits of all 32 columns stay
-under the 4,096 bits at which the RAM wrapper turns to macros.
+The read buffer RAM is split into two banks by the lowest line bit, each of
+1024 lines in four 1024x64 macros, so a landing line and a lookahead read of
+the other bank share a clock. Read beats are joined in pairs into lines. Up to
+three landing lines wait in registers. The front buffer's read always goes
+first, and a landing line takes its bank in any clock in which no read uses
+it. While two or more lines are held, a landing line goes before a read of
+the back or third buffer in the same bank. The fetch lowers ``r_ready`` while
+the held lines, the line completed in the last clock and a line completed by
+the present beat add up to three or more. The ready is a register, so the
+count is taken a clock early and ignores the write of that clock. In a block
+row at the cost cap the parser reads half a line a clock and the channel
+lands half a line a clock. A single port would be busy in every clock and
+more with the lookahead's extra reads, while each bank carries about half
+of it. Read data refused in dense rows would not be made up while the rows
+stay dense, because the parser then needs the whole channel.
+
+The fetch keeps the state of every column in flops (113 bits a column with
+the urgent flag). In one clock it reads the visited column, the column of
+the next context's base, the column of the landing line and the three
+columns of the lookahead, works out the urgent flag of every column, and
+updates the picked, consumed and ended columns. A single-port RAM cannot
+serve this, and the 3,616 bits of all 32 columns stay under the 4,096 bits
+at which the RAM wrapper turns to macros.
 
 8.2 Decoder model and lookahead
 -------------------------------
@@ -790,7 +832,7 @@ SPR        Use of the buffers
 
 A buffer reads a line once the line fits beside the bytes it keeps after the
 step of the same clock, a landing line included, and the step two clocks
-later uses the line. The RAM port goes to the front buffer first, then to the
+later uses the line. Reads go to the front buffer first, then to the
 back buffer and then to the third, in the order in which their segments run.
 
 The running segment does not wait for the lookahead in steady state, for the
@@ -803,15 +845,11 @@ offset of that slot in its line. The
 context of the segment after next can come late when the context store uses
 its SRAM (section 8.3). The SRAM jobs fall behind only after a short segment,
 and the buffer is then loaded as the back buffer during a full segment. The
-front takes the port in every clock in which a line fits, and a landing line
-never takes the port from a read, so within a segment the front fills as in a
-frame of one slice column. Steps 0 and 1 of any segment take at most
+front reads in every clock in which a line fits, and a landing line never
+takes a bank from the front's read, so within a segment the front fills as
+in a frame of one slice column. Steps 0 and 1 of any segment take at most
 7 + 6 slots (78 bytes) and steps 0 to 2 at most 19 slots (114 bytes), so the
 97 bytes at the switch and the line read in the clock of step 0 cover them.
-At frame start the windows are empty, and the fetch reads the first slice of
-every column in turn. A first slice row whose blocks cost nearly the cost cap
-can then leave the parser waiting for landed lines after the output has
-started (``make run-tb_dec_rate_dense_start``, a known issue).
 
 The decoder rate tests are listed in the following table. Each checks every
 clock from the first beat (or, in the parser unit tests, every block after
@@ -828,6 +866,11 @@ Two 120-pixel and an 8-pixel slice          ``tb_dec_rate_248``, ``dec_parse_tri
 30 slices per row, 2 per row, 4 and 5       ``tb_dec_rate_spr30``, ``tb_dec_rate_spr2``,
 per row with 2 and 7-block last slices      ``tb_dec_rate_spr45``
 Random frames of 2 to 30 slices per row     ``tb_dec_rate_sweep_1`` to ``_3``
+First block rows near the cost cap          ``tb_dec_rate_dense_start``, ``_dense_rows``,
+                                            ``_dense_sweep_1`` to ``_3``, ``dec_parse_dense_start``
+Two to four narrow slices, dense start      ``tb_dec_rate_dense_narrow``
+17 and 18 slices, rows near the cap, QP     ``tb_dec_rate_cap_rows``
+table of zeros
 Costly segment starts, 2 to 30 per row      ``sweep_*`` (parser unit tests)
 ==========================================  ====================================
 
@@ -1122,12 +1165,13 @@ following table.
 ========================  =========================  ============================  ==============================
 Store                     Bits                       Access per clock              Placed in
 ========================  =========================  ============================  ==============================
-Read buffer               262,144 (1024 x 256)       One line written or read      Four 1024x64 macros
+Read buffer               524,288 (2 x 1024 x 256)   One line written and one      Eight 1024x64 macros
+                                                     read, in different banks
 Context store             32,768 (512 x 64)          One word written or read      One 512x64 macro
                                                      by the job
 k context                 12,288 (256 x 48)          One word written or read,     One 256x48 macro
                                                      never both
-Fetch column state        3,424 (32 x 107)           Six columns read, three       Flops, because of the ports
+Fetch column state        3,616 (32 x 113)           Every column read, three      Flops, because of the ports
                                                      updated
 Context banks             1,842 (3 x 614)            A lookup reads any bank, a    Flops, because a whole context
                                                      segment end and the job       loads in one clock
@@ -1144,7 +1188,8 @@ QP ring                   1,280 (32 x 8 x 5)         One entry read, one written
                                                      per block
 Fullness and count        640 (32 x 20)              One column read and written   Flops, under 4,096 bits
                                                      per block
-Landing and held lines    768 (3 x 256)              One line each                 Flops
+Landing and held lines    1,024 (4 x 256)            The line being joined and     Flops
+                                                     three held lines
 ========================  =========================  ============================  ==============================
 
 The stores of reconstruction are given in the following table.

@@ -726,10 +726,9 @@ table.
        parser asks for it, after the output has started (3.99443 pixels per
        clock).
      - serious
-     - None in this change. The lookahead holds every landed line, so the
-       fetch order and the memory bandwidth bound this frame. Listed as a
-       known issue.
-     - ``tb_dec_rate_dense_start`` (known issue)
+     - None in this change. Mended by the read order and banks of section
+       10 (D2 and D3).
+     - ``tb_dec_rate_dense_start``
    * - L7
      - The fetch reads one slice ahead of its consumer. In a 72x96 frame of
        64x4 slices, whose slice rows parse in 72 clocks, read data 120
@@ -739,3 +738,100 @@ table.
      - minor
      - None. Listed as a known issue.
      - ``sweep_gap_spr2_w1_10`` (known issue)
+
+10 Review of the Read Order and Banks
+=====================================
+
+The decoder could stop for good after a frame when read data came in short
+bursts with long pauses, and after the lookahead change frames whose first
+block rows cost near the cost cap left gaps in the output. The parser now
+ends a frame only with its fetch idle, visits urgent columns first, holds its
+read buffer in two banks of 1024 lines with a hold of three landing lines,
+and limits bursts of columns that are not urgent (design description,
+sections 6 and 8.1). A reviewer who had no part in the change read the
+requirements and sections 3, 5, 6, 8 and 9 of the design description with
+sections 3.3 and 3.5 of the interface datasheet, and worked the cases
+through a clock model of the fetch written for the review. Verifiers who
+read no RTL body wrote the rate and paced-read tests, and one of them decoded 1,305
+random and directed frames at the geometry edges, with QP tables of zeros,
+in search of a gap. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1
+     - The parse of the last slice ended while the fetch's two-entry command
+       queue was full, because the agent held eight reads. The frame state
+       went idle, the row end of the last slice row was never queued, and
+       the fetch never became idle, so no frame started again (a 384x36
+       frame of 224x12 slices at 10 bpp, read data in bursts of about 2
+       clocks every 25).
+     - serious
+     - The parser's frame ends only once the fetch is idle.
+     - ``tb_dec_back_to_back_paced``, ``tb_dec_paced_random_1`` and
+       ``_2``, ``dec_parse_paced_frames``, ``dec_parse_paced_random``
+   * - D2
+     - Lookahead reads took the single RAM port before landing lines, and
+       the fetch lowered ``r_ready`` while its two-line hold could fill.
+       Through a dense frame start the channel took 40 to 46 beats in each
+       50 clocks, and the lost data was not made up while the rows stayed
+       dense.
+     - serious
+     - Two banks by the lowest line bit, a hold of three lines, and a
+       landing line before a back or third read of its bank once two lines
+       are held.
+     - ``tb_dec_rate_dense_rows``
+   * - D3
+     - The fetch visited the columns in turn, so at a frame start it read
+       lines of columns far ahead while the next block row of another
+       column waited (a 632x286 frame of 104x22 slices at 8 bpp, and seven
+       frames of 384 to 1656 pixels at 10 bpp).
+     - serious
+     - Urgent columns, which hold less than a segment at the cost cap, are
+       visited first.
+     - ``tb_dec_rate_dense_start``, ``tb_dec_rate_dense_rows``,
+       ``tb_dec_rate_dense_sweep_1`` to ``_3``
+   * - D4
+     - With a QP table of zeros, block rows stay near the cost cap for many
+       rows. At 17 or 18 slices per row a window of 32 lines held one
+       segment at the cap and four lines, so every such row needed the
+       whole channel (a 1904x160 frame of 112x160 slices lost 53 clocks).
+     - serious
+     - A read buffer of 2048 lines, whose windows hold more than twice a
+       segment at the cap.
+     - ``tb_dec_rate_cap_rows``
+   * - D5
+     - In a frame of two 64-pixel slices, bursts of the column that was not
+       urgent filled every read slot of the agent, and the other column,
+       urgent with less than 32 clocks of parsing left, waited behind them
+       and the read latency (128x160 of 64x80 slices at 10 bpp lost 67
+       clocks).
+     - serious
+     - A burst of a column that is not urgent waits while 32 or more beats
+       are outstanding.
+     - ``tb_dec_rate_dense_narrow``
+   * - D6
+     - An 8-pixel last slice turns urgent only when it holds less than two
+       lines, about four clocks of parsing at the cap, so urgency does not
+       protect it.
+     - minor
+     - None. Its segments take at most two lines, its window holds far more,
+       and the bursts of columns that are not urgent reach it in turn. The
+       frames of 72, 136 and 200 pixels with an 8-pixel slice keep full
+       rate.
+     - ``tb_dec_rate_dense_narrow``, ``tb_dec_rate_72``
+   * - D7
+     - The design description still spoke of one RAM port, did not give the
+       frame end or when a column has finished a slice row, did not bound
+       the hold for corrupted data, and gave no segment size for the last
+       slice.
+     - minor
+     - Sections 3, 6, 8.1, 8.2 and 8.9 give the present design.
+     - none, document only
+

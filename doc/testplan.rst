@@ -533,7 +533,7 @@ dec_rate_spr17           the same on 1904x64 with 17 slices of 112x16 at      I 
                          QP_INIT 0, wave of fx 1.3, fy 1.1 and offset 3
 dec_rate_dense_start     the same on 632x286 with 104x22 slices at 8 bpp,     I 3.3, L6
                          QP_INIT 1, wave of fx 1.585, fy 2.728 and offset 66
-                         and base 0x3fbb2a30 (a known issue)
+                         and base 0x3fbb2a30
 dec_rate_dense_rows      the same on seven frames in turn, each of 1 to 3     I 3.3, L6
                          slice rows and 4 to 16 slices per row on a fine
                          wave of its own at QP_INIT 0 to 2, so that block
@@ -629,9 +629,9 @@ dec_parse_paced_frames   parser unit test: 384x36 with 224x12 slices at 10    I 
                          eight open bursts. Every block against the
                          reference, each frame's start and done within a
                          cycle limit that names the frame, every row end
-                         taken before the next frame start, and on the
-                         tiles at least one frame whose last block leaves
-                         with the agent's queue full
+                         taken before the next frame start, and in the
+                         384x36 runs on the tiles at least one frame whose
+                         last block leaves with the agent's queue full
 dec_parse_paced_random   parser unit test: six frames of 1 to 3 slice rows    I 2.1, I 3.3
                          of 2 to 4 slices of 150 beats or more, drawn at
                          random once with their rate, QP_INIT, latency and
@@ -719,10 +719,6 @@ Test                            Expectations excused
 ``throughput_1912_co`` and its  ``encoder sustains four pixels per clock``, the
 random-start variant            encoder holds its input for 9,774 clocks of that
                                 frame (Design Review Record, section 6, W1)
-``dec_rate_dense_start`` and    the decoder output rate of a frame whose first
-its random-start variant, and   slice row costs nearly the cost cap (Design
-frame 5 of                      Review Record, section 9, L6)
-``dec_rate_sweep_1_rs``
 ``sweep_gap_spr2_w1_10``        the block stream stall and the parse and output
 (parser unit test)              times with read data 120 clocks late (Design
                                 Review Record, section 9, L7)
@@ -858,7 +854,8 @@ built and run once for both ``make test`` and ``make coverage``.
 The present bench has the following limits.
 
 * The QP and lambda tables stay at their reset values in traffic, so rate
-  control runs with the reset tables only.
+  control runs with the reset tables only, except in ``dec_rate_cap_rows``,
+  which sets every QP table entry to 0 in the design and the model.
 * The block QP of a flat/two-color block is not compared, because the format
   defines none.
 * The error bound is checked on decoder blocks only where the source of the

@@ -159,6 +159,7 @@ module sch_dec_parse
   // ===========================================================================
 
   logic                                          write_valid;
+  logic                                          write_full;
   logic                                          write_take;
   logic     [      SliceColW-1:0]                write_col;
   logic     [    BufferAddrW-1:0]                write_line;
@@ -218,6 +219,7 @@ module sch_dec_parse
       .frame_run     (frame_run),
       .idle          (fetch_idle),
       .write_valid   (write_valid),
+      .write_full    (write_full),
       .write_take    (write_take),
       .write_col     (write_col),
       .write_line    (write_line),
@@ -241,6 +243,7 @@ module sch_dec_parse
       .rst_n        (rst_n),
       .window_shift (frame.window_shift),
       .write_valid  (write_valid),
+      .write_full   (write_full),
       .write_take   (write_take),
       .write_col    (write_col),
       .write_line   (write_line),

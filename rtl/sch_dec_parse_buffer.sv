@@ -10,6 +10,7 @@ module sch_dec_parse_buffer
     input  logic                                      rst_n,
     input  logic [   WindowShiftW-1:0]                window_shift,
     input  logic                                      write_valid,
+    input  logic                                      write_full,
     output logic                                      write_take,
     input  logic [      SliceColW-1:0]                write_col,
     input  logic [    BufferAddrW-1:0]                write_line,
@@ -87,6 +88,7 @@ module sch_dec_parse_buffer
   // ===========================================================================
 
   logic [Buffers-1:0] want;
+  logic [Buffers-1:0] pick;
   logic [Buffers-1:0] grant;
 
   always_comb begin
@@ -101,23 +103,25 @@ module sch_dec_parse_buffer
     end
 
     // in order of the segments that the buffers feed
-    grant = '0;
+    pick = '0;
     if (want[Front]) begin
-      grant[Front] = 1'b1;
+      pick[Front] = 1'b1;
     end else if (want[Back]) begin
-      grant[Back] = 1'b1;
+      pick[Back] = 1'b1;
     end else if (want[Third]) begin
-      grant[Third] = 1'b1;
+      pick[Third] = 1'b1;
     end
   end
-
-  // Landing lines take the port only when no buffer reads, and the fetch
-  // stops taking beats while its hold is full.
-  assign write_take = write_valid && !(|grant);
 
   // ===========================================================================
   // RAM
   // ===========================================================================
+
+  // Lines alternate between two banks, so a landing line and a read of the
+  // other bank share a clock. A landing line waits for a read of its own bank,
+  // except that it goes before the back and third buffers once the fetch's
+  // hold is nearly full, because the read channel stops otherwise.
+  localparam int Banks = 2;
 
   function automatic logic [BufferAddrW-1:0] line_address(
       logic [SliceColW-1:0] window, logic [BufferAddrW-1:0] line, logic [WindowShiftW-1:0] shift);
@@ -128,20 +132,25 @@ module sch_dec_parse_buffer
     return (window_base & ~offset_mask) | (line & offset_mask);
   endfunction
 
-  logic                   read_grant;
-  logic [    BufferW-1:0] read_buffer;
-  logic [  SliceColW-1:0] read_col;
-  logic [BufferAddrW-1:0] read_line;
-  logic [BufferAddrW-1:0] address;
-  logic [      LineW-1:0] rdata;
+  logic                              read_grant;
+  logic [    BufferW-1:0]            read_buffer;
+  logic [  SliceColW-1:0]            read_col;
+  logic [BufferAddrW-1:0]            read_line;
+  logic [BufferAddrW-1:0]            read_address;
+  logic [BufferAddrW-1:0]            write_address;
+  logic                              clash;
+  logic                              yield;
+  logic                              read_bank;
+  logic [      LineW-1:0]            rdata;
+  logic [      Banks-1:0][LineW-1:0] bank_rdata;
 
-  // the grant is one-hot
+  // the pick is one-hot
   always_comb begin
     read_buffer = '0;
     read_col    = '0;
     read_line   = '0;
     for (int b = 0; b < Buffers; b++) begin
-      if (grant[b]) begin
+      if (pick[b]) begin
         read_buffer = read_buffer | BufferW'(b);
         read_col    = read_col | col[b];
         read_line   = read_line | next_line[b][BufferAddrW-1:0];
@@ -149,24 +158,35 @@ module sch_dec_parse_buffer
     end
   end
 
+  assign read_address = line_address(read_col, read_line, window_shift);
+  assign write_address = line_address(write_col, write_line, window_shift);
+  assign clash = |pick && write_valid && read_address[0] == write_address[0];
+  assign yield = clash && write_full && !pick[Front];
+  assign grant = yield ? '0 : pick;
   assign read_grant = |grant;
-  assign address = write_take ? line_address(
-      write_col, write_line, window_shift
-  ) : line_address(
-      read_col, read_line, window_shift
-  );
+  assign write_take = write_valid && !(clash && !yield);
 
-  sch_ram_sp #(
-      .WIDTH(LineW),
-      .DEPTH(BufferLines)
-  ) u_ram (
-      .clk  (clk),
-      .en   (write_take || read_grant),
-      .we   (write_take),
-      .addr (address),
-      .wdata(write_data),
-      .rdata(rdata)
-  );
+  for (genvar k = 0; k < Banks; k++) begin : g_bank
+    logic bank_write;
+    logic bank_read;
+
+    assign bank_write = write_take && write_address[0] == 1'(k);
+    assign bank_read  = read_grant && read_address[0] == 1'(k);
+
+    sch_ram_sp #(
+        .WIDTH(LineW),
+        .DEPTH(BufferLines / Banks)
+    ) u_ram (
+        .clk  (clk),
+        .en   (bank_write || bank_read),
+        .we   (bank_write),
+        .addr (bank_write ? write_address[BufferAddrW-1:1] : read_address[BufferAddrW-1:1]),
+        .wdata(write_data),
+        .rdata(bank_rdata[k])
+    );
+  end
+
+  assign rdata = bank_rdata[read_bank];
 
   // ===========================================================================
   // Lookahead update
@@ -237,9 +257,11 @@ module sch_dec_parse_buffer
       data           <= '0;
       pending        <= 1'b0;
       pending_buffer <= '0;
+      read_bank      <= 1'b0;
     end else begin
       pending        <= read_grant;
       pending_buffer <= read_buffer;
+      read_bank      <= read_address[0];
       if (release_valid) begin
         pending_buffer   <= read_buffer == BufferW'(Third) ? BufferW'(Back) : BufferW'(Front);
         busy[Front]      <= busy_next[Back];

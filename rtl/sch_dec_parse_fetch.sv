@@ -17,6 +17,7 @@ module sch_dec_parse_fetch
     input  logic                                          frame_run,
     output logic                                          idle,
     output logic                                          write_valid,
+    output logic                                          write_full,
     input  logic                                          write_take,
     output logic         [  SliceColW-1:0]                write_col,
     output logic         [BufferAddrW-1:0]                write_line,
@@ -40,6 +41,7 @@ module sch_dec_parse_fetch
   localparam int BurstBeatsMax = 16;
   localparam int OutstandingW = 12;
   localparam int CmdFifoDepth = 2;
+  localparam int AheadBeatsMax = 32;
 
   typedef struct packed {
     sch_rd_cmd_e          cmd_type;
@@ -68,6 +70,7 @@ module sch_dec_parse_fetch
   logic [SliceIdxW-1:0]                low_slice;
   logic [          1:0][  SliceColW:0] finished;
   logic [SliceColW-1:0]                visit;
+  logic [     Cols-1:0]                urgent;
   logic                                rows_ended;
 
   logic [ LinePtrW-1:0]                window_lines;
@@ -116,6 +119,47 @@ module sch_dec_parse_fetch
 
   assign row_end_due  = frame_run && !rows_ended && finished[low_row[0]] == (SliceColW + 1)'(frame.spr);
 
+  // ===========================================================================
+  // Visit order
+  // ===========================================================================
+
+  // A column is urgent while it holds less than a segment at the cost cap
+  // (two lines a block) past its consumer and can take a burst or move to its
+  // next slice row. Urgent columns are visited first, so that at a frame
+  // start the channel serves the segments that the parser needs next rather
+  // than lines of columns that are far ahead.
+  logic [Cols-1:0] urgent_next;
+  logic [SliceColW-1:0] urgent_first;
+
+  always_comb begin
+    for (int c = 0; c < Cols; c++) begin
+      logic [LinePtrW-1:0] lead;
+      logic [LinePtrW-1:0] segment_lines;
+      logic                take_burst;
+      logic                take_row;
+      lead = alloc[c] - freed[c];
+      segment_lines = LinePtrW'({
+        c == 32'(frame.spr) - 1 ? frame.blocks_last : frame.blocks_full, 1'b0
+      });
+      take_burst = !read_done[c] && window_lines - lead >= burst_lines;
+      take_row = read_done[c] && read_row[c] <= low_row && read_row[c] <= consumer_row[c]
+               && read_row[c] + 1'b1 < frame.slice_rows;
+      urgent_next[c] = c < 32'(frame.spr) && lead < segment_lines && (take_burst || take_row);
+    end
+  end
+
+  // the first urgent column after the visited one, wrapping round
+  always_comb begin
+    logic [2*Cols-1:0] order;
+    order = {urgent, urgent & ~((Cols'(2) << visit) - 1'b1)};
+    urgent_first = '0;
+    for (int i = 2 * Cols - 1; i >= 0; i--) begin
+      if (order[i]) begin
+        urgent_first = SliceColW'(i);
+      end
+    end
+  end
+
   // The visited column's state is taken into registers a clock before its
   // request is decided. A column is never picked twice in a row, and a slice
   // end on the picked column in either clock cancels the request, so the
@@ -131,6 +175,7 @@ module sch_dec_parse_fetch
     logic [LinePtrW-1:0]  alloc;
     logic                 consumer_reached;
     logic                 has_next_row;
+    logic                 urgent;
     logic                 clash;
   } pick_t;
 
@@ -156,6 +201,7 @@ module sch_dec_parse_fetch
     pick.alloc            <= alloc[visit];
     pick.consumer_reached <= read_row[visit] <= consumer_row[visit];
     pick.has_next_row     <= read_row[visit] + 1'b1 < frame.slice_rows;
+    pick.urgent           <= urgent[visit];
     pick.clash            <= slice_end && slice_end_col == visit;
   end
 
@@ -175,7 +221,8 @@ module sch_dec_parse_fetch
         // saved base per column is enough
         advance = pick.read_row <= low_row && pick.consumer_reached && pick.has_next_row;
       end else begin
-        issue = pick.remaining != '0 && (pick.space >= burst_lines || visit_last);
+        issue = pick.remaining != '0 && (pick.space >= burst_lines || visit_last)
+              && (pick.urgent || outstanding < OutstandingW'(AheadBeatsMax));
       end
     end
   end
@@ -225,12 +272,11 @@ module sch_dec_parse_fetch
   // Read data into lines
   // ===========================================================================
 
-  // Hold up to two lines so that lookahead reads can go first. A landing
-  // line is written only in a clock without a read, so the beats stop while
-  // the held lines and the lines in flight could fill the hold. The write of
-  // this clock is left out of the count, because its grant depends on the
-  // step, and this costs a clock of beats after a full hold.
-  localparam int HoldLines = 2;
+  // Hold up to three lines so that lookahead reads can go first. A landing
+  // line waits while a read takes its bank, so the beats stop while the held
+  // lines and the lines in flight could fill the hold. The write of this
+  // clock is left out of the count, because its grant depends on the step.
+  localparam int HoldLines = 3;
 
   logic                    second_half;
   logic                    line_done;
@@ -271,15 +317,17 @@ module sch_dec_parse_fetch
     end
   end
 
+  localparam int HoldSlotW = $clog2(HoldLines);
+
   logic [HoldLines-1:0][    LineW-1:0] held_data;
   logic [HoldLines-1:0][SliceColW-1:0] held_col;
   logic                                held_push;
   logic                                held_pop;
-  logic                                held_slot;
+  logic [HoldSlotW-1:0]                held_slot;
 
   assign held_pop  = write_take && held_count != '0;
   assign held_push = line_done && (held_count != '0 || !write_take);
-  assign held_slot = 1'(held_count - 2'(held_pop));
+  assign held_slot = HoldSlotW'(held_count - 2'(held_pop));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,8 +339,10 @@ module sch_dec_parse_fetch
 
   always_ff @(posedge clk) begin
     if (held_pop) begin
-      held_data[0] <= held_data[1];
-      held_col[0]  <= held_col[1];
+      for (int h = 0; h < HoldLines - 1; h++) begin
+        held_data[h] <= held_data[h+1];
+        held_col[h]  <= held_col[h+1];
+      end
     end
     if (held_push) begin
       held_data[held_slot] <= line_data;
@@ -301,6 +351,7 @@ module sch_dec_parse_fetch
   end
 
   assign write_valid = held_count != '0 || line_done;
+  assign write_full  = held_count >= 2'(HoldLines - 1);
   assign write_col   = held_count != '0 ? held_col[0] : line_col;
   assign write_line  = landed[write_col][BufferAddrW-1:0];
   assign write_data  = held_count != '0 ? held_data[0] : line_data;
@@ -328,14 +379,16 @@ module sch_dec_parse_fetch
       low_slice     <= '0;
       finished      <= '0;
       visit         <= '0;
+      urgent        <= '0;
       outstanding   <= '0;
     end else begin
       logic [1:0][SliceColW:0] finished_next;
       finished_next = finished;
 
       if (frame_run) begin
-        visit <= visit_next;
+        visit <= |urgent ? urgent_first : visit_next;
       end
+      urgent <= urgent_next;
 
       // row end
       if (row_end_due && cmd_ready) begin

@@ -11,7 +11,7 @@ package sch_dec_parse_pkg;
   // ---------------------------------------------------------------------------
   localparam int LineW = 2 * MemDataW;
   localparam int LineBytes = LineW / 8;
-  localparam int BufferLines = 1024;
+  localparam int BufferLines = 2048;
   localparam int BufferAddrW = $clog2(BufferLines);
   localparam int LinePtrW = BufferAddrW + 3;
   localparam int WindowShiftW = 3;

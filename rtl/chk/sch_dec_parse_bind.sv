@@ -57,7 +57,13 @@ bind sch_dec_parse sch_dec_parse_window_chk u_sch_dec_parse_window_chk (
     .back_pending   (u_buffer.pending && u_buffer.pending_buffer == 2'd1),
     .held_count     (u_fetch.held_count),
     .line_done      (u_fetch.line_done),
-    .r_ready        (rd.r_ready)
+    .r_ready        (rd.r_ready),
+    .bank_write     (u_buffer.write_take),
+    .bank_read      (u_buffer.read_grant),
+    .write_bank     (u_buffer.write_address[0]),
+    .read_bank      (u_buffer.read_address[0]),
+    .front_pick     (u_buffer.pick[0]),
+    .yield          (u_buffer.yield)
 );
 
 bind sch_dec_parse_demux sch_dec_parse_step_chk u_sch_dec_parse_step_chk (

@@ -33,7 +33,13 @@ module sch_dec_parse_window_chk
     input logic                                         back_pending,
     input logic [             1:0]                      held_count,
     input logic                                         line_done,
-    input logic                                         r_ready
+    input logic                                         r_ready,
+    input logic                                         bank_write,
+    input logic                                         bank_read,
+    input logic                                         write_bank,
+    input logic                                         read_bank,
+    input logic                                         front_pick,
+    input logic                                         yield
 );
 
   // lookahead buffers of the running segment, the next and the one after
@@ -63,21 +69,36 @@ module sch_dec_parse_window_chk
   end
 
   // landing-line hold
-  a_hold_bound :
-  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) held_count <= 2'd2)
-  else $error("%m: %0d landing lines held in a hold of two", held_count);
+  localparam int HoldLines = 3;
 
   a_hold_room :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) 32'(held_count) + 32'(line_done) <= 2)
+  )) 32'(held_count) + 32'(line_done) <= HoldLines)
   else $error("%m: a line landed on a full hold");
 
   a_hold_stops_beats :
   assert property (@(posedge clk) disable iff (!$sampled(
       rst_n
-  )) 32'(held_count) + 32'(line_done) == 2 |-> !r_ready)
+  )) 32'(held_count) + 32'(line_done) == HoldLines |-> !r_ready)
   else $error("%m: beats taken while the landing-line hold is full");
+
+  // read buffer banks
+  a_bank_clash :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) bank_write && bank_read |-> write_bank != read_bank)
+  else $error("%m: a landing line and a read in bank %0d in one clock", read_bank);
+
+  a_yield_not_front :
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) yield |-> !front_pick)
+  else $error("%m: the running segment's read gave way to a landing line");
+
+  a_yield_full_hold :
+  assert property (@(posedge clk) disable iff (!$sampled(
+      rst_n
+  )) yield |-> 32'(held_count) >= HoldLines - 1)
+  else $error("%m: a read gave way to a landing line with %0d lines held", held_count);
 
   a_no_stray_beat :
   assert property (@(posedge clk) disable iff (!$sampled(rst_n)) beat_take |-> outstanding != '0)

@@ -14,8 +14,8 @@ DEC_PARSE_DEEP   := FRAME_W=1920 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10
 DEC_PARSE_LONG   := FRAME_W=1920 FRAME_H=32 SLICE_W=1920 SLICE_H=16 BPP=8 QP_INIT=4
 # Slices of more lines than their window holds past the coded part, so that
 # the fetch leaves a slice's tail unread
-DEC_PARSE_SPARSE        := FRAME_W=1920 FRAME_H=64 SLICE_W=64 SLICE_H=32 BPP=10 DEPTH10=1 QP_INIT=5
-DEC_PARSE_SPARSE_SINGLE := FRAME_W=1920 FRAME_H=64 SLICE_W=1920 SLICE_H=32 BPP=8 QP_INIT=4
+DEC_PARSE_SPARSE        := FRAME_W=1920 FRAME_H=128 SLICE_W=64 SLICE_H=64 BPP=10 DEPTH10=1 QP_INIT=5
+DEC_PARSE_SPARSE_SINGLE := FRAME_W=1920 FRAME_H=128 SLICE_W=1920 SLICE_H=64 BPP=8 QP_INIT=4
 DEC_PARSE_SLIVER := FRAME_W=264 FRAME_H=48 SLICE_W=64 SLICE_H=24 BPP=6 QP_INIT=2
 DEC_PARSE_COLUMN := FRAME_W=64 FRAME_H=64 SLICE_W=64 SLICE_H=16 BPP=10 DEPTH10=1 QP_INIT=0
 DEC_PARSE_EDGE   := FRAME_W=200 FRAME_H=32 SLICE_W=64 SLICE_H=16 BPP=8 QP_INIT=2
@@ -57,7 +57,7 @@ TEST_dec_parse_verilator    = $(call verilator_cmd,$(DEC_PARSE_TB_LIST),sch_dec_
 TEST_dec_parse_rc_small        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,21,$(DEC_PARSE_TALL) RATE_COVER=1)
 TEST_dec_parse_rc_narrow       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,22,$(DEC_PARSE_NARROW) RATE_COVER=1)
 TEST_dec_parse_rc_wide         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,23,$(DEC_PARSE_DEEP) RATE_COVER=1)
-TEST_dec_parse_rc_sliver       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,24,$(DEC_PARSE_SLIVER) RATE_COVER=1 TWO_ROWS=1)
+TEST_dec_parse_rc_sliver       = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,24,$(DEC_PARSE_SLIVER) RATE_COVER=1)
 TEST_dec_parse_rc_long         = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,26,$(DEC_PARSE_LONG) RATE_COVER=1)
 TEST_dec_parse_rc_reset        = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,27,$(DEC_PARSE_SLIVER) RATE_COVER=1 MID_RESET=1)
 TEST_dec_parse_rc_random_start = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,28,$(DEC_PARSE_COLUMN) RATE_COVER=1,sch_dec_parse)
@@ -100,8 +100,8 @@ DEC_PARSE_PACED_312 := FRAME_W=312 FRAME_H=10 SLICE_W=304 SLICE_H=10 BPP=10 DEPT
 DEC_PARSE_PACED_FRAMES_1 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,90,$(DEC_PARSE_PACED_384) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
 DEC_PARSE_PACED_FRAMES_2 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,94,$(DEC_PARSE_PACED_384) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
 DEC_PARSE_PACED_FRAMES_3 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,91,$(DEC_PARSE_PACED_384) FRAMES=8)
-DEC_PARSE_PACED_FRAMES_4 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,92,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
-DEC_PARSE_PACED_FRAMES_5 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,93,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1 REQUIRE_FULL=1)
+DEC_PARSE_PACED_FRAMES_4 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,92,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1)
+DEC_PARSE_PACED_FRAMES_5 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,93,$(DEC_PARSE_PACED_312) FRAMES=12 MODEL=1)
 DEC_PARSE_PACED_FRAMES_6 = $(call sim_cmd,$(DEC_PARSE_TB_LIST),sch_dec_parse_tb,89,$(DEC_PARSE_PACED_312) FRAMES=8)
 
 # Frames of 1 to 3 slice rows of 2 to 4 slices, drawn at random once, with

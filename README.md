@@ -120,8 +120,10 @@ frame.
 | Decoder from memory, 1920x240, 1912x2 slices beside an 8-pixel slice, 10 bpp, wave image | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_1912`) |
 | Decoder from memory, 200x600 with three 64x6 slices and 248x480 with two 120x4 slices, each beside an 8-pixel slice, 10 bpp, QP_INIT 6, wave images | 4 pixels per clock | 4.000 each, no output gap | `test` (`tb_dec_rate_200`, `tb_dec_rate_248`) |
 | Decoder from memory, 1904x64, 17 slices of 112x16, 10 bpp, QP_INIT 0, fine wave | 4 pixels per clock | 4.000, no output gap | `test` (`tb_dec_rate_spr17`) |
-| Decoder from memory, random frames of 2 to 30 slices per row at every rate, and frames of 2, 4, 5 and 30 slices per row with short last slices | 4 pixels per clock | 4.000 on every frame but one, no output gap | `test` (`tb_dec_rate_sweep_1` to `_3`, `tb_dec_rate_spr30`, `tb_dec_rate_spr2`, `tb_dec_rate_spr45`) |
-| Decoder from memory, 632x286, 104x22 slices, 8 bpp, QP_INIT 1, fine wave (also frame 5 of `tb_dec_rate_sweep_1_rs`) | 4 pixels per clock | 3.994 (missed, see known issues) | `test` (`tb_dec_rate_dense_start`, known issue) |
+| Decoder from memory, random frames of 2 to 30 slices per row at every rate, and frames of 2, 4, 5 and 30 slices per row with short last slices | 4 pixels per clock | 4.000 on every frame, no output gap | `test` (`tb_dec_rate_sweep_1` to `_3`, `tb_dec_rate_spr30`, `tb_dec_rate_spr2`, `tb_dec_rate_spr45`) |
+| Decoder from memory, frames whose first block rows cost near the cost cap: 632x286 with 104x22 slices, seven directed frames of 384 to 1656 pixels, random ones of 200 to 1920 pixels at QP_INIT 0 to 2, and twelve frames of 72 to 256 pixels in two to four slices | 4 pixels per clock | 4.000 on every frame, no output gap | `test` (`tb_dec_rate_dense_start`, `tb_dec_rate_dense_rows`, `tb_dec_rate_dense_sweep_1` to `_3`, `tb_dec_rate_dense_narrow`) |
+| Decoder from memory, 17 and 18 slices per row of 104 and 112 pixels, 10 bpp, QP table of zeros, block rows near the cost cap over many rows | 4 pixels per clock | 4.000 on every frame, no output gap | `test` (`tb_dec_rate_cap_rows`) |
+| Decoder, frames back to back with read data in runs of 1 to 6 clocks and pauses of 10 to 40 | every frame decoded, frames back to back | every frame decoded and checked, three or four frames back to back per configuration | `test` (`tb_dec_back_to_back_paced`, `tb_dec_paced_random_1` and `_2`) |
 | Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
 | Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 101,386 (before the storage cuts 126,566) | `synth` |
 | Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.08 ns (1,003,469 cells, 101,386 registers, 17.84 mm² with 25 SRAM macros) | `synth` |
@@ -141,7 +143,7 @@ check on every slice, block and pixel with every mode.
 
 ## Known issues
 
-Six tests fail as known issues, listed in `dv/known_issues.txt` with the
+Three tests fail as known issues, listed in `dv/known_issues.txt` with the
 expectations that each excuses. Any other failure of a listed test, such as
 a slice or pixel that differs from the model, a failed assertion or a
 watchdog stop, fails `make test` (test plan, section 2).
@@ -157,15 +159,6 @@ watchdog stop, fails `make test` (test plan, section 2).
   frame. A third window bank reached 4.000 in a trial but costs about 4,100
   flops and was not taken into this release (Design Review Record, section
   6, finding W1).
-* The decoder output misses one beat per clock on a frame whose first slice
-  row costs nearly the cost cap (`tb_dec_rate_dense_start` and its
-  random-start variant, and frame 5 of `tb_dec_rate_sweep_1_rs`: 632x286
-  with 104x22 slices, 8 bpp, QP_INIT 1, a fine wave). At frame start the
-  fetch reads the first slice of every column in turn, and block row 1 of
-  column 5 lands about 220 clocks after the parser asks for it, after the
-  output has started (3.99443 pixels per clock, every pixel as the model
-  decodes it). The lookahead holds every line that has landed, so the fetch
-  order and the memory bandwidth bound this frame.
 * The fetch reads one slice ahead of its consumer, which covers read data
   that comes up to about 60 clocks late in a 72x96 frame of 64x4 slices,
   whose slice rows parse in 72 clocks. With read data 120 clocks late and
