@@ -192,7 +192,7 @@ MUTANT_UNITS ?= sch_ingest_frame sch_ingest_blocks sch_ev_mp sch_decide sch_ent_
   sch_dec_recon sch_dec_out sch_dec_parse_seq sch_dec_parse_demux \
   sch_ev_xform sch_ev_bp sch_dec_recon_prep sch_dec_recon_above sch_ev_dpcm \
   sch_dec_recon_wave sch_enc_nbr sch_enc_nbr_pred sch_dec_parse_ctx_store sch_mux_context sch_cand_hold \
-  sch_dec_parse_rate sch_dec_parse_fetch sch_dec_parse_buffer
+  sch_dec_parse_rate sch_dec_parse_fetch sch_dec_parse_buffer sch_dec_parse sch_dec_parse_pkg
 MUTANT_TABLE ?= dv/mutants/table.tsv
 MUTANT_JOBS  ?= 4
 
