@@ -973,7 +973,21 @@ M066   ``sch_dec_parse_fetch``      ``dec_parse_wide_random``     killed
 M067   ``sch_dec_parse_fetch``      ``dec_parse_sparse``          killed
 M068   ``sch_dec_parse_buffer``     ``dec_parse_small``           killed
 M069   ``sch_dec_parse_buffer``     ``dec_parse_quad_rate``       killed
+M070   ``sch_dec_parse``            ``dec_parse_paced_random``    killed
+M071   ``sch_dec_parse_fetch``      ``tb_dec_rate_dense_narrow``  killed
+M072   ``sch_dec_parse_buffer``     ``dec_parse_small``           killed
+M073   ``sch_dec_parse_fetch``      ``tb_dec_rate_dense_narrow``  killed
+M074   ``sch_dec_parse_pkg``        ``tb_dec_rate_cap_rows``      killed
 =====  ===========================  ============================  ==========
+
+M070 to M074 were not drawn. They were written for the lines of the parser's
+frame end, visit order, read banks, read-ahead limit and read buffer size,
+each undoing one part of the read path's repair (Design Review Record,
+section 10), and were run with ``dv/mutants/run.py --rows``. M070 first
+survived ``dec_parse_paced_frames``, whose 312x10 runs no longer fill the
+agent's queue at the frame end, and M071 first survived
+``tb_dec_rate_dense_rows``, whose frames keep full rate with the read-ahead
+limit alone. Each then took the test that kills it in the table.
 
 ``mux_context_blocks`` and ``mux_context_short`` drive ``sch_mux_context``
 alone with frames of one to six slice columns at any place in the 32
