@@ -1526,11 +1526,18 @@ its retire.
 ==================
 
 The whole default build was synthesized at the slow corner with ``make
-synth``. Built flat it has 1,003,469 cells, of them 101,386 registers, and
-17.84 mm² with 25 SRAM macros, and it meets 12.5 ns with 0.08 ns to spare by
-the layout estimate. The latest path runs inside the parser's demux, from its
-running context ``current`` to a bank of the context store. Before the
-parser's third lookahead buffer, four-line buffers and larger read buffer it
+synth``. Built flat it has 1,015,059 cells, of them 101,851 registers, and
+19.11 mm² with 29 SRAM macros, and it meets 12.5 ns with 0.10 ns to spare by
+the layout estimate. The latest path runs from the decision's ``last_dpcm``
+into a line 0 step register of the DPCM evaluator (section 11.4). A run of
+the same RTL without the parser's read-ahead limit missed by 0.07 ns on the
+same path, and an earlier one with a read buffer of 1024 lines and no
+read-ahead limit met by 0.01 ns with the latest path inside the parser's
+demux. Before the parser's read order,
+read banks and larger read buffer the flat build had 1,003,469 cells and
+101,386 registers and met by 0.08 ns, with the latest path inside the
+parser's demux, from its running context ``current`` to a bank of the context
+store. Before the parser's third lookahead buffer, four-line buffers and larger read buffer it
 had 996,628 cells and 99,623 registers and met by 0.005 ns, with the latest
 path inside the reconstruction, and in the run before the repairs of the
 release 1.0 review it met by 0.02 ns, with the latest path from the
@@ -1555,37 +1562,40 @@ the candidate hand-off (section 11.5), and the evaluators (section 12.2).
 Before these cuts the flat build had 1,058,752 cells, 126,566 registers and
 19.41 mm² with 28 SRAM macros, and met 12.5 ns by 0.20 ns. The aim was at
 most 100,000 registers, which the flat build met until the parser's lookahead
-repair added 1,763.
+repair added 1,763 and its read path repair 465 more.
 
 The size of each unit comes from a second run of the same RTL, ``make
 synth`` with ``SYNTH_KEEP`` set to the fourteen modules of the following
 table. Keeping every unit as a module of its own gives up optimisation
 across the borders. Column "after" comes from a run of the present RTL, after
 the cuts and after the repairs of the parser lookahead, the format hold and
-the reset outputs and after the parser's lookahead and read buffer change,
-which has 1,015,290 cells in all and meets 12.5 ns by 0.04 ns, with the
-latest path from the decision's ``last_dpcm`` into the DPCM evaluator. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
+the reset outputs and after the parser's lookahead and read path changes,
+which has 1,029,589 cells in all and misses 12.5 ns by 0.20 ns, with the
+latest path from the decision's ``last_dpcm`` into the DPCM evaluator. A run
+of the RTL before the parser's read-ahead limit met by 0.04 ns with the
+latest path inside the reconstruction, and the run before the read path
+change met by 0.04 ns on the decision's path. The run before the cuts had 1,072,478 cells and met by 0.25 ns. Area
 is in mm², and the macros are counted in the area.
 
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 Unit            Cells       Cells       Registers   Registers   Area     Area     Macros   Macros
                 before      after       before      after       before   after    before   after
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
-sch_regs        17,520      17,392      3,259       3,260       0.29     0.29     0        0
-sch_ingest      19,608      19,674      3,876       3,876       0.94     0.94     4        4
-sch_enc_nbr     41,601      37,417      6,984       6,165       1.92     1.26     9        5
-sch_ev_mp       15,281      19,848      1,959       2,948       0.22     0.30     0        0
-sch_ev_xform    71,768      72,754      9,080       9,754       1.03     1.07     0        0
-sch_ev_bp       171,167     168,131     17,641      12,267      2.31     2.06     0        0
-sch_ev_dpcm     106,982     103,832     9,277       8,842       1.37     1.33     0        0
-sch_decide      83,318      47,809      17,252      6,782       1.44     0.72     0        0
-sch_ent_enc     12,906      12,861      1,621       1,621       0.18     0.18     0        0
-sch_mux         199,469     177,511     26,303      17,686      3.13     2.66     1        2
-sch_fm_agent    9,694       9,728       1,633       1,633       0.15     0.15     0        0
-sch_dec_parse   147,135     158,131     14,974      15,642      2.75     3.33     6        6
-sch_dec_recon   167,649     161,636     11,594      9,467       2.64     2.50     4        4
-sch_dec_out     7,547       7,578       1,482       1,482       1.18     1.18     4        4
-Total           1,071,645   1,014,302   126,935     101,425     19.54    17.97    28       25
+sch_regs        17,520      17,601      3,259       3,260       0.29     0.29     0        0
+sch_ingest      19,608      19,678      3,876       3,876       0.94     0.94     4        4
+sch_enc_nbr     41,601      37,474      6,984       6,165       1.92     1.26     9        5
+sch_ev_mp       15,281      19,851      1,959       2,948       0.22     0.30     0        0
+sch_ev_xform    71,768      73,248      9,080       9,754       1.03     1.07     0        0
+sch_ev_bp       171,167     167,675     17,641      12,291      2.31     2.06     0        0
+sch_ev_dpcm     106,982     104,706     9,277       8,842       1.37     1.34     0        0
+sch_decide      83,318      48,036      17,252      6,782       1.44     0.72     0        0
+sch_ent_enc     12,906      12,791      1,621       1,621       0.18     0.18     0        0
+sch_mux         199,469     179,574     26,303      17,686      3.13     2.67     1        2
+sch_fm_agent    9,694       9,718       1,633       1,633       0.15     0.15     0        0
+sch_dec_parse   147,135     168,260     14,974      16,113      2.75     4.49     6        10
+sch_dec_recon   167,649     162,422     11,594      9,467       2.64     2.51     4        4
+sch_dec_out     7,547       7,564       1,482       1,482       1.18     1.18     4        4
+Total           1,071,645   1,028,598   126,935     101,920     19.54    19.16    28       29
 ==============  ==========  ==========  ==========  ==========  =======  =======  =======  =======
 
 The midpoint, transform and block-prediction evaluators grew by the holds
@@ -1594,8 +1604,8 @@ retires them, and the decision lost its banks of every candidate's payload
 (section 11.5). The mux holds per-substream word queues of 24 and 8 words
 (section 7.3) and two banks of a ten-line window (section 7.4), and its
 stores are listed in section 7.9. The parser keeps its demux contexts in one
-512x64 SRAM (section 8.3) and its fetch context, which is read six columns
-a clock, in flops. The stores of the parser and reconstruction are listed in
+512x64 SRAM (section 8.3), its read buffer in eight 1024x64 macros (section
+8.1) and its fetch context, whose every column is read in a clock, in flops. The stores of the parser and reconstruction are listed in
 section 8.9.
 
 12.1 Layout of the Units
@@ -1692,7 +1702,7 @@ sch_decide     88,991   1.220  6.552  19.2   0.562  0.058  3.593  0.054  0.575  
 sch_ent_enc    15,192   0.210  0.506  46.3   3.152  0.289  4.274  0.176  0.222  0    proved       passed
 sch_mux        202,872  2.762  6.746  42.1   0.803  0.343  5.437  0.172  0.641  0    proved       passed
 sch_fm_agent   11,793   0.172  0.428  45.2   2.217  0.322  4.497  0.167  0.225  0    proved       passed
-sch_dec_parse  181,460  3.512  8.629  41.7   0.464  0.229  3.773  0.132  0.562  0    proved       passed
+sch_dec_parse  197,400  4.771  11.62  41.9   0.255  0.118  3.686  0.071  0.691  0    proved       passed
 sch_dec_recon  175,288  2.626  6.443  42.0   0.654  0.065  4.110  0.102  0.437  0    proved       passed
 sch_dec_out    11,076   1.224  3.073  41.5   0.339  0.157  3.022  0.141  0.464  0    proved       passed
 =============  =======  =====  =====  =====  =====  =====  =====  =====  =====  ===  ===========  ======
@@ -1704,7 +1714,7 @@ than the minimum input delay, the shapes of each supply net are all joined,
 the grid reaches the supply pins of every macro by vias, and both steps of
 the proof close. ``sch_ingest`` and ``sch_dec_recon`` hold four 512x64
 macros each, ``sch_enc_nbr`` four 512x64 macros and one 256x48 macro,
-``sch_dec_parse`` four 1024x64 macros, one 512x64 macro and one 256x48 macro, ``sch_dec_out``
+``sch_dec_parse`` eight 1024x64 macros, one 512x64 macro and one 256x48 macro, ``sch_dec_out``
 four 1024x64 macros and ``sch_mux`` one 512x64 macro and one 256x48 macro.
 
 The routed netlist of each unit is proved equal to its RTL in two steps. The
@@ -1721,8 +1731,8 @@ minutes, while its two steps took 7 minutes and 24 s (``make
 pnr-sch_ev_dpcm``).
 
 Every row comes from the present RTL. The row of ``sch_dec_parse`` was laid
-out after its third lookahead buffer, its four-line buffers and its read
-buffer of 1024 lines. The rows of ``sch_regs``, ``sch_fm_agent`` and
+out after its read order, its read buffer of two banks and 2048 lines, its
+read-ahead limit and its frame end that waits for the fetch. The rows of ``sch_regs``, ``sch_fm_agent`` and
 ``sch_dec_out`` were laid out after the repairs of the format hold and the
 reset outputs. The other units, which these changes left alone, were laid
 out before them on the same RTL.
@@ -1769,6 +1779,7 @@ dec_parse_wave_rate    sch_dec_parse  dec_parse_wave_rate                passed
 dec_parse_reset        sch_dec_parse  dec_parse_reset                    passed
 dec_parse_wide_random  sch_dec_parse  dec_parse_wide_random              passed
 dec_parse_triple_rate  sch_dec_parse  dec_parse_triple_rate              passed
+dec_parse_paced        sch_dec_parse  dec_parse_paced_frames (384x36)    passed
 =====================  =============  =================================  =======
 
 As a probe of these tests, one XOR cell was changed to an XNOR in a copy of
@@ -1777,8 +1788,12 @@ the netlists of ``sch_regs`` and ``sch_dec_out``, and ``regs_default`` and
 XOR changed to an XNOR in the demux's rate logic failed ``dec_parse_small``,
 ``dec_parse_wave_rate`` and ``dec_parse_reset``. A changed cell on bit 1 of
 the fetch's count of outstanding reads passed those three and failed
-``dec_parse_wide_random`` by its cycle watchdog. No probe was run on the
-present parser layout.
+``dec_parse_wide_random`` by its cycle watchdog. On the present parser
+layout, an XNOR changed to an XOR on bit 4 of column 0's lead in the fetch's
+urgent flag passed ``dec_parse_small`` and ``dec_parse_wave_rate`` and failed
+``dec_parse_paced`` only on its requirement of a frame that ends with the
+agent's queue full. Such a fault only moves reads in time, and no
+gate-level test detects it as a fault.
 
 12.2 Evaluator Paths
 --------------------

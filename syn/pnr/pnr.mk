@@ -123,7 +123,7 @@ pnr-equiv-%:
 # the seed and the parameters of the unit test that it repeats.
 PNR_GLS_TESTS ?= regs_default regs_long dec_out_small dec_out_8bit dec_out_reset \
   dec_out_narrow_rate dec_parse_small dec_parse_wave_rate dec_parse_reset dec_parse_wide_random \
-  dec_parse_triple_rate
+  dec_parse_triple_rate dec_parse_paced
 
 PNR_GLS_regs_default        := sch_regs sch_regs_tb 21 SCH_HAS_10BIT=1 SCH_HAS_BP=1
 PNR_GLS_regs_long           := sch_regs sch_regs_tb 24 RANDOM_CYCLES=400000
@@ -138,6 +138,8 @@ PNR_GLS_dec_parse_reset     := sch_dec_parse sch_dec_parse_tb 11 $(DEC_PARSE_NAR
 PNR_GLS_dec_parse_wide_random := sch_dec_parse sch_dec_parse_tb 4 $(DEC_PARSE_WIDE) TWO_ROWS=1
 PNR_GLS_dec_parse_triple_rate := sch_dec_parse sch_dec_parse_tb 35 $(DEC_PARSE_TRIPLE) THROUGHPUT=1 FRAMES=1 \
   MODEL=1 WAVE=1 STALL_FREE=1
+PNR_GLS_dec_parse_paced     := sch_dec_parse sch_dec_parse_tb 90 $(DEC_PARSE_PACED_384) FRAMES=12 MODEL=1 \
+  REQUIRE_FULL=1
 
 PNR_CELL_MODELS := $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
   $(PNR_KIT)/sg13g2_stdcell/verilog/sg13g2_udp.v

@@ -125,10 +125,10 @@ frame.
 | Decoder from memory, 17 and 18 slices per row of 104 and 112 pixels, 10 bpp, QP table of zeros, block rows near the cost cap over many rows | 4 pixels per clock | 4.000 on every frame, no output gap | `test` (`tb_dec_rate_cap_rows`) |
 | Decoder, frames back to back with read data in runs of 1 to 6 clocks and pauses of 10 to 40 | every frame decoded, frames back to back | every frame decoded and checked, three or four frames back to back per configuration | `test` (`tb_dec_back_to_back_paced`, `tb_dec_paced_random_1` and `_2`) |
 | Encoder, 1920x1080, 1912x2 slices beside an 8-pixel slice, 10 bpp, Co noise in two runs of blocks | 4 pixels per clock | 3.926 (missed, see known issues); decoder 4.000 | `test` (`tb_throughput_1912_co`, known issue) |
-| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 101,386 (before the storage cuts 126,566) | `synth` |
-| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.08 ns (1,003,469 cells, 101,386 registers, 17.84 mm² with 25 SRAM macros) | `synth` |
+| Registers of the default build, flat synthesis | none in the requirements (aim of 100,000) | 101,851 (before the storage cuts 126,566) | `synth` |
+| Worst slack at 12.5 ns, slow corner, default build, synthesis estimate | 0 ns or more | +0.10 ns (1,015,059 cells, 101,851 registers, 19.11 mm² with 29 SRAM macros) | `synth` |
 | Layout of the fourteen units at 12.5 ns, slow and fast corners | routed, no DRC, no negative slack, proved equal to RTL | met by all fourteen inside each unit; paths between units not timed by any layout (see known issues) | `pnr` (one `pnr-<unit>` run each) |
-| Gate-level runs, zero delay | pass | unit tests on routed netlists 11 of 11 (`sch_regs`, `sch_dec_out`, `sch_dec_parse`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
+| Gate-level runs, zero delay | pass | unit tests on routed netlists 12 of 12 (`sch_regs`, `sch_dec_out`, `sch_dec_parse`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.7 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
 | Mutants killed | every row, at most 2 waived | all 59 rows of the 29 units in the run (57 killed, 2 proved equivalent); of the 69 rows in all, 57 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
@@ -187,9 +187,12 @@ watchdog stop, fails `make test` (test plan, section 2).
   functions, so the coverage figures count about 1,060 line points and
   overstate how much of the logic ran.
 * Timing is the synthesis estimate for the whole design. The flat run meets
-  12.5 ns by 0.08 ns and the run that keeps every unit apart by 0.04 ns, and
-  runs of nearly the same RTL have given between +0.01 and +0.25 ns, so the
-  margin is thin. The layouts are of single units (design description,
+  12.5 ns by 0.10 ns, but the run that keeps every unit apart misses it by
+  0.20 ns, and runs of nearly the same RTL have given between -0.07 and
+  +0.25 ns. Both misses are on the path from the decision's `last_dpcm` into
+  the DPCM evaluator, an encoder path between two units that no unit layout
+  times. The parser's read path change did not touch it but added 1.3 mm² to
+  the design, and the path has not been rebuilt. The layouts are of single units (design description,
   section 12.1). Their minimum input delay of 0.18 ns is the earliest
   flip-flop clock over all unit layouts at the fast corner, so hold at the
   ports of a large unit is pessimistic. `sch_decide` needs a hold margin of
