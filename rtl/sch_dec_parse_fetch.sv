@@ -56,25 +56,26 @@ module sch_dec_parse_fetch
   // Per-column state
   // ===========================================================================
 
-  logic [     Cols-1:0][SliceRowW-1:0] read_row;
-  logic [     Cols-1:0][ BeatOffW-1:0] read_beat;
-  logic [     Cols-1:0]                read_done;
-  logic [     Cols-1:0][ LinePtrW-1:0] alloc;
-  logic [     Cols-1:0][ LinePtrW-1:0] landed;
-  logic [     Cols-1:0][ LinePtrW-1:0] freed;
-  logic [     Cols-1:0][ LinePtrW-1:0] next_base;
-  logic [     Cols-1:0][SliceRowW-1:0] consumer_row;
-  logic [     Cols-1:0][ LinePtrW-1:0] consumer_base;
+  logic [        Cols-1:0][SliceRowW-1:0] read_row;
+  logic [        Cols-1:0][ BeatOffW-1:0] read_beat;
+  logic [        Cols-1:0]                read_done;
+  logic [        Cols-1:0][ LinePtrW-1:0] alloc;
+  logic [        Cols-1:0][ LinePtrW-1:0] landed;
+  logic [        Cols-1:0][ LinePtrW-1:0] freed;
+  logic [        Cols-1:0][ LinePtrW-1:0] next_base;
+  logic [        Cols-1:0][SliceRowW-1:0] consumer_row;
+  logic [        Cols-1:0][ LinePtrW-1:0] consumer_base;
 
-  logic [SliceRowW-1:0]                low_row;
-  logic [SliceIdxW-1:0]                low_slice;
-  logic [          1:0][  SliceColW:0] finished;
-  logic [SliceColW-1:0]                visit;
-  logic [     Cols-1:0]                urgent;
-  logic                                rows_ended;
+  logic [   SliceRowW-1:0]                low_row;
+  logic [   SliceIdxW-1:0]                low_slice;
+  logic [             1:0][  SliceColW:0] finished;
+  logic [   SliceColW-1:0]                visit;
+  logic [        Cols-1:0]                urgent;
+  logic                                   rows_ended;
+  logic [OutstandingW-1:0]                outstanding;
 
-  logic [ LinePtrW-1:0]                window_lines;
-  logic [ LinePtrW-1:0]                burst_lines;
+  logic [    LinePtrW-1:0]                window_lines;
+  logic [    LinePtrW-1:0]                burst_lines;
 
   assign window_lines = LinePtrW'(BufferLines) >> frame.window_shift;
   // a burst waits for a quarter window of room, then takes what fits
@@ -221,6 +222,9 @@ module sch_dec_parse_fetch
         // saved base per column is enough
         advance = pick.read_row <= low_row && pick.consumer_reached && pick.has_next_row;
       end else begin
+        // Memory answers in order, so bursts of columns that are not urgent
+        // stop at two in flight to keep an urgent column from waiting
+        // behind every read slot of the agent.
         issue = pick.remaining != '0 && (pick.space >= burst_lines || visit_last)
               && (pick.urgent || outstanding < OutstandingW'(AheadBeatsMax));
       end
@@ -278,15 +282,14 @@ module sch_dec_parse_fetch
   // clock is left out of the count, because its grant depends on the step.
   localparam int HoldLines = 3;
 
-  logic                    second_half;
-  logic                    line_done;
-  logic [       LineW-1:0] line_data;
-  logic [   SliceColW-1:0] line_col;
-  logic                    beat_take;
-  logic                    line_end;
-  logic [             1:0] held_count;
-  logic [             2:0] lines_due;
-  logic [OutstandingW-1:0] outstanding;
+  logic                 second_half;
+  logic                 line_done;
+  logic [    LineW-1:0] line_data;
+  logic [SliceColW-1:0] line_col;
+  logic                 beat_take;
+  logic                 line_end;
+  logic [          1:0] held_count;
+  logic [          2:0] lines_due;
 
   assign beat_take = rd.r_valid && rd.r_ready;
   assign line_end  = beat_take && (second_half || rd.r_last);
