@@ -131,7 +131,7 @@ frame.
 | Gate-level runs, zero delay | pass | unit tests on routed netlists 12 of 12 (`sch_regs`, `sch_dec_out`, `sch_dec_parse`); whole design on the netlist of `make synth`, one frame with every mode and a reset from unknown state, 2 of 2 | `pnr-gls` |
 | Line and branch coverage of `rtl/` | 90 % each | lines 98.8 %, branches 98.7 %, 46 of 46 cover points (Verilator points, see known issues) | `coverage` |
 | Formal proofs | every proof closes | 16 of 16, 15 unbounded, one bounded at 12 clocks | `formal` |
-| Mutants killed | every row, at most 2 waived | all 59 rows of the 29 units in the run (57 killed, 2 proved equivalent); of the 69 rows in all, 57 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
+| Mutants killed | every row, at most 2 waived | all 64 rows of the 31 units in the run (62 killed, 2 proved equivalent); of the 74 rows in all, 62 killed, 2 waived, 2 proved equivalent, 8 whose lines are gone | `mutants` |
 
 The quality figures come from the reference model with all five codes and
 the reset register tables. The PSNR of an exactly reconstructed image enters
