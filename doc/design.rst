@@ -198,10 +198,10 @@ two-entry block queue. The lookahead then stops consuming, the read windows
 fill and the fetch stops issuing reads. A read is issued only into window
 lines already allocated, so read data waits only while the parser's
 landing-line hold is full. With valid slice data the front buffer reads on
-average at most a line in two clocks, and the back and third buffers give way to a
-nearly full hold, so this lasts a few clocks. Corrupted data can make the
-front read a line every clock until it reaches a line that has not landed
-(section 8.1).
+average at most a line in two clocks, and the back and third buffers give
+way to a nearly full hold, so this lasts a few clocks. Corrupted data can
+make the front read a line every clock until it reaches a line that has not
+landed (section 8.1).
 
 4 Per-Slice Contexts
 ====================
@@ -761,14 +761,17 @@ request. A burst of a column that is not urgent is issued only while fewer
 than 32 beats are outstanding. Memory answers in order, so a column that
 turns urgent waits behind at most two such bursts rather than behind every
 read slot of the agent filled far ahead in another column, which in a frame
-of two 64-pixel slices leaves less time than the read latency. At a frame start every window is empty and every column is urgent
-until it holds a segment at the cap, so the channel fills the first block
-row of every column before it reads further ahead in any. Later a column
-turns urgent as its consumer takes its lines, so the channel follows the
-order in which the parser uses them rather than filling columns that are far
-ahead while the next block row of another column waits. Urgency only orders
-the visits. A column that is not urgent holds its next segment even at the
-cap, and it is visited whenever no column is urgent.
+of two 64-pixel slices leaves less time than the read latency.
+
+At a frame start every window is empty and every column is urgent until it
+holds a segment at the cap, so the channel fills the first block row of
+every column before it reads further ahead in any. Later a column turns
+urgent as its consumer takes its lines, so the channel follows the order in
+which the parser uses them rather than filling columns that are far ahead
+while the next block row of another column waits. Urgency decides only the
+order of the visits and which bursts wait for the outstanding count. A
+column that is not urgent holds its next segment even at the cap, and it is
+visited whenever no column is urgent.
 
 The read buffer RAM is split into two banks by the lowest line bit, each of
 1024 lines in four 1024x64 macros, so a landing line and a lookahead read of
