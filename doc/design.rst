@@ -256,20 +256,20 @@ drives the macros' read enable low in a write clock, where the macro would
 otherwise pass the written word through (``make run-ram_tiled``). The
 instances are listed in the following table.
 
-=================  ==============  =============  ==============================
-Store              Unit            Words x width  Macros
-=================  ==============  =============  ==============================
-Line ring          ingest          512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Line pair above    neighbourhood   512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-k context          neighbourhood   256 x 48       1 x ``RM_IHPSG13_1P_256x48``
-Slice contexts     mux             512 x 64       1 x ``RM_IHPSG13_1P_512x64``
-Zero queue         mux             256 x 47       1 x ``RM_IHPSG13_1P_256x48``
-Read buffer        parser          2 x 1024 x 256 8 x ``RM_IHPSG13_1P_1024x64``
-Slice contexts     parser          512 x 64       1 x ``RM_IHPSG13_1P_512x64``
-k context          parser          256 x 48       1 x ``RM_IHPSG13_1P_256x48``
-Line pair above    reconstruction  512 x 256      4 x ``RM_IHPSG13_1P_512x64``
-Raster ring        output          1024 x 256     4 x ``RM_IHPSG13_1P_1024x64``
-=================  ==============  =============  ==============================
+=================  ==============  ==============  ==============================
+Store              Unit            Words x width   Macros
+=================  ==============  ==============  ==============================
+Line ring          ingest          512 x 256       4 x ``RM_IHPSG13_1P_512x64``
+Line pair above    neighbourhood   512 x 256       4 x ``RM_IHPSG13_1P_512x64``
+k context          neighbourhood   256 x 48        1 x ``RM_IHPSG13_1P_256x48``
+Slice contexts     mux             512 x 64        1 x ``RM_IHPSG13_1P_512x64``
+Zero queue         mux             256 x 47        1 x ``RM_IHPSG13_1P_256x48``
+Read buffer        parser          2 x 1024 x 256  8 x ``RM_IHPSG13_1P_1024x64``
+Slice contexts     parser          512 x 64        1 x ``RM_IHPSG13_1P_512x64``
+k context          parser          256 x 48        1 x ``RM_IHPSG13_1P_256x48``
+Line pair above    reconstruction  512 x 256       4 x ``RM_IHPSG13_1P_512x64``
+Raster ring        output          1024 x 256      4 x ``RM_IHPSG13_1P_1024x64``
+=================  ==============  ==============  ==============================
 
 A word of the line ring, of the lines above and of the raster ring holds
 eight YCoCg pixels of 32 bits, which is one line of a block. The line ring

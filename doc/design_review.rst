@@ -834,4 +834,13 @@ in search of a gap. The findings are listed in the following table.
      - minor
      - Sections 3, 6, 8.1, 8.2 and 8.9 give the present design.
      - none, document only
-
+   * - D8
+     - With read data 120 clocks late, beyond the 40 clocks of the target,
+       a column that is not urgent keeps at most two bursts in flight,
+       about a quarter of the channel at that latency. The 72x96 frame of
+       64x4 slices of L7 now loses 1,361 clocks in 25 gaps of its block
+       stream, against 617 in 17 before the read-ahead limit.
+     - minor
+     - None. The limit protects the urgent column within the target's
+       latency, and L7 stays a known issue.
+     - ``sweep_gap_spr2_w1_10`` (known issue)

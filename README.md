@@ -161,10 +161,12 @@ watchdog stop, fails `make test` (test plan, section 2).
   6, finding W1).
 * The fetch reads one slice ahead of its consumer, which covers read data
   that comes up to about 60 clocks late in a 72x96 frame of 64x4 slices,
-  whose slice rows parse in 72 clocks. With read data 120 clocks late and
-  random gaps, every second fresh slice of column 0 waits about 60 clocks
-  (parser unit test `sweep_gap_spr2_w1_10`). The throughput target assumes
-  memory answering in 40 cycles.
+  whose slice rows parse in 72 clocks, and a column that is not urgent keeps
+  at most two bursts in flight, about a quarter of the channel at 120 clocks
+  of latency. With read data 120 clocks late and random gaps the parser's
+  block stream loses 1,361 clocks in 25 gaps (parser unit test
+  `sweep_gap_spr2_w1_10`; 617 clocks in 17 gaps before the read-ahead
+  limit). The throughput target assumes memory answering in 40 cycles.
 * M051 (the mux context bank choice) and M060 (the agent's frame end) are
   killed only by unit tests whose stimulus the parent unit never sends
   (segments shorter than a block, a frame mark right after a burst), so they
