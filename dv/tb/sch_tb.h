@@ -99,6 +99,7 @@ struct Image {
   uint32_t at(int x, int y) const { return pixels[size_t(y) * width + x]; }
 };
 
+Image blank_image(int width, int height, int depth);
 Image make_image(const std::string& spec, int width, int height, int depth, uint64_t seed);
 void set_image_folder(const std::string& folder);
 

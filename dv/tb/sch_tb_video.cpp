@@ -94,12 +94,17 @@ uint32_t sample_mask(int depth) {
 
 void set_image_folder(const std::string& folder) { image_folder = folder; }
 
-Image make_image(const std::string& spec, int width, int height, int depth, uint64_t seed) {
+Image blank_image(int width, int height, int depth) {
   Image image;
   image.width = width;
   image.height = height;
   image.depth = depth;
   image.pixels.assign(size_t(width) * height, 0);
+  return image;
+}
+
+Image make_image(const std::string& spec, int width, int height, int depth, uint64_t seed) {
+  Image image = blank_image(width, height, depth);
   Random rng(seed);
   const int top = (1 << depth) - 1;
 

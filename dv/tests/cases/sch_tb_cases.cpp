@@ -374,11 +374,7 @@ namespace {
 // and B = top - R, each truncated to an integer and clamped to the depth,
 // whose top is 1023 at 10 bits and 255 at 8
 Image wave_image(int width, int height, int depth, double fx, double fy, int offset) {
-  Image image;
-  image.width = width;
-  image.height = height;
-  image.depth = depth;
-  image.pixels.assign(size_t(width) * height, 0);
+  Image image = blank_image(width, height, depth);
   const int top = (1 << depth) - 1;
   for (int y = 0; y < height; ++y)
     for (int x = 0; x < width; ++x) {
@@ -389,21 +385,25 @@ Image wave_image(int width, int height, int depth, double fx, double fy, int off
   return image;
 }
 
+// Swing of thousandths of full scale, at least one step
+int grey_swing(int top, int swing_milli) {
+  return std::max(1, top * std::min(swing_milli, 1000) / 1000);
+}
+
+// A sample drawn evenly from mid-grey plus or minus swing
+int grey_sample(Random& random, int top, int swing) {
+  const int middle = (top + 1) / 2;
+  return std::min(std::max(middle - swing + random.below(2 * swing + 1), 0), top);
+}
+
 // Every sample drawn evenly from mid-grey plus or minus swing thousandths of
 // full scale, so 1000 gives noise over the whole range
 Image noise_image(int width, int height, int depth, int swing_milli, uint64_t seed) {
-  Image image;
-  image.width = width;
-  image.height = height;
-  image.depth = depth;
-  image.pixels.assign(size_t(width) * height, 0);
+  Image image = blank_image(width, height, depth);
   Random random(seed);
   const int top = (1 << depth) - 1;
-  const int middle = (top + 1) / 2;
-  const int swing = std::max(1, top * std::min(swing_milli, 1000) / 1000);
-  auto sample = [&]() {
-    return std::min(std::max(middle - swing + random.below(2 * swing + 1), 0), top);
-  };
+  const int swing = grey_swing(top, swing_milli);
+  auto sample = [&]() { return grey_sample(random, top, swing); };
   for (uint32_t& pixel : image.pixels) pixel = pack_rgb(sample(), sample(), sample());
   return image;
 }
@@ -413,21 +413,15 @@ Image noise_image(int width, int height, int depth, int swing_milli, uint64_t se
 // swing_b thousandths of full scale. Every block of a row then costs the same.
 Image tile_pair_image(int width, int height, int depth, int swing_a, int swing_b,
                       uint64_t seed) {
-  Image image;
-  image.width = width;
-  image.height = height;
-  image.depth = depth;
-  image.pixels.assign(size_t(width) * height, 0);
+  Image image = blank_image(width, height, depth);
   Random random(seed);
   const int top = (1 << depth) - 1;
-  const int middle = (top + 1) / 2;
   uint32_t tiles[2][16];
   for (int tile = 0; tile < 2; ++tile) {
-    const int swing = std::max(1, top * std::min(tile ? swing_b : swing_a, 1000) / 1000);
+    const int swing = grey_swing(top, tile ? swing_b : swing_a);
     for (uint32_t& pixel : tiles[tile]) {
       int rgb[3];
-      for (int& value : rgb)
-        value = std::min(std::max(middle - swing + random.below(2 * swing + 1), 0), top);
+      for (int& value : rgb) value = grey_sample(random, top, swing);
       pixel = pack_rgb(rgb[0], rgb[1], rgb[2]);
     }
   }
